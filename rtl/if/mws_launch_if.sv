@@ -1,0 +1,19 @@
+// =============================================================================
+// mws_launch_if.sv
+// Warp start broadcast from lifecycle
+// =============================================================================
+
+interface mws_launch_if
+  import mws_pkg::*;
+();
+
+  logic                 start;
+  logic [WARP_W-1:0]    warp;
+  logic [PC_W-1:0]      pc;
+  logic [NUM_LANES-1:0] mask;
+  logic [WG_W-1:0]      wg;
+
+  modport source(output start, warp, pc, mask, wg);
+  modport sink(input start, warp, pc, mask, wg);
+
+endinterface

@@ -1,0 +1,2 @@
+-f rtl/mws_rtl.f
+rtl/top/mws_top_b.sv

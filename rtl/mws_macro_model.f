@@ -1,0 +1,1 @@
+rtl/ram/fakeregfile_128x64.sv
