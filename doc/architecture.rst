@@ -1,0 +1,367 @@
+=================================
+Malvasia-WS Microarchitecture
+=================================
+
+1. Block Structure
+==================
+
+Malvasia-WS keeps 32 warps resident, fetches and decodes their instructions,
+selects one instruction per cycle per scheduler, gathers its operands from the
+banked register file in an operand collector and hands it to the ALU, SFU or
+LSU. Results return through result buffers that arbitrate for the write port
+of each bank. The behaviour seen at the ports and registers is defined in the
+Malvasia-WS Interface Specification. This document describes how the block is
+built to meet it.
+
+The whole block runs on one clock with one synchronous reset, and there are no
+clock crossings. Both variants come from one source tree. A variant parameter
+in the package sets the number of schedulers, banks, collectors and ALU ports,
+and two thin top modules (``mws_top_a`` and ``mws_top_b``) fix it and expose
+flat ports. Units are joined by SystemVerilog interfaces with modports, and
+every module carries the ``mws_`` prefix.
+
+The following table lists the units.
+
+=========================  =====================================================  ================================
+Unit                       Function                                               Main state
+=========================  =====================================================  ================================
+Package and interfaces     Sizes, instruction format, opcodes, classes, records   None
+Fetch                      Per-warp PC, fetch arbitration, response steering,     PCs, outstanding and discard
+                           redirect and flush                                     flags
+Decode                     Decode of one 64-bit word into a buffer entry          None (combinational)
+Instruction buffer         Two decoded entries per warp                           32 × 2 entries
+Scoreboard                 Pending bits and long-producer flags, head             32 × (64 + 64 + 8) bits
+                           dependency results
+Warp pool                  Active and pending pools, demotion, promotion, age     Active slot table, age order
+                           order
+Issue                      Selection, starvation override, guard evaluation,      Greedy pointer, wait counters,
+                           elision, control, collector allocation                 chain state
+Predication                Launch masks, predicate file, guard masks, compare     32 × 8 × 16 bits,
+                           merge, uniformity check                                32 × 16 bits
+Operand collector          Collectors, bank arbitration, bank-to-slot crossbar    4 or 8 collectors, age matrix
+Register file              Banks behind the RAM wrapper, macro tiling             128 macros
+Dispatch                   Collector-to-pipe arbitration, program-order           Dispatch registers, ALU
+                           dispatch, ALU credits, load tags                       credits, 32-entry tag table
+Writeback                  Result buffers, per-bank write arbitration,            Result buffers
+                           scoreboard release, predicate merge, wake events
+Warp lifecycle             Launch, slot choice, barriers, exit, drain,            Warp states, 8-entry barrier
+                           completion                                             table
+Fault queue                Held records per warp and the queue                    8 entries, 32 held records
+Control and status         APB4 slave, registers, counters, interrupt             Registers, 48-bit counters
+=========================  =====================================================  ================================
+
+2. Variants
+===========
+
+Variant A has one scheduler over all 32 warps, 4 collectors and 4 banks of 512
+rows. Variant B splits the warps by slot parity into two schedulers of 16
+warps, each with 4 collectors and its own ALU port, over 8 banks of 256 rows.
+The SFU, the LSU, the load tags, the instruction cache port and the banks are
+shared between the two schedulers of variant B. The eight collectors share one
+age order for bank arbitration, and a bit that alternates every cycle orders
+two collectors allocated in the same cycle, so that neither scheduler always
+loses a shared bank.
+
+3. Pipeline
+===========
+
+The following table gives the stages of one instruction with no stalls.
+Cycle numbers are relative to its select cycle.
+
+====================  =======  ================================================================
+Stage                 Cycle    Work
+====================  =======  ================================================================
+Fetch                 before   One warp per cycle sends a 128-bit aligned request.
+Decode                before   Both words of the response are decoded into the warp's buffer.
+Select and issue      0        Readiness, selection, guard read, elision or control handling,
+                               buffer pop, scoreboard set and collector write.
+Bank arbitration      1        Each bank grants one read and drives the macro address.
+Operand read          2        Macro data crosses the crossbar into the collector slot, or
+                               straight into the dispatch register for the last operand.
+Dispatch              2        A complete collector moves into its pipe's dispatch register.
+Execute               3        The dispatch register drives the pipe request. The ALU result
+                               returns in cycle 7.
+Writeback             8        The result buffer wins the bank write port and the pending bit
+                               is released.
+====================  =======  ================================================================
+
+Select and issue is a one-cycle loop. Everything needed to select the same
+warp again in cycle 1 completes in cycle 0. Readiness may be computed one
+cycle ahead for both buffer entries. Entry 1 is then also checked against the
+vector or predicate destination of entry 0, because entry 0's pending bit is
+not yet visible when entry 1 is evaluated.
+
+A collector written in cycle 0 empties into its dispatch register in cycle 2
+and takes a new instruction in cycle 3. A collector therefore turns around in
+3 cycles, and four collectors give 1.33 issues per cycle of capacity, which
+absorbs a one-cycle bank conflict without losing an issue slot.
+
+4. Fetch and Instruction Buffer
+===============================
+
+Each warp has a PC and a two-entry buffer of decoded instructions. Fetch sends
+one request per cycle, active-pool warps first and oldest first within each
+group. A warp is fetched when it is live, has no request outstanding and its
+buffer will be empty at the end of the cycle. When the PC is even both words of
+the pair are kept, and when it is odd only the upper word is kept. Buffer space
+is reserved when the request is sent, so the response has no ready and every
+fetched word is used unless a taken branch discards it. A taken branch loads
+the target PC, flushes the buffer and marks an outstanding fetch to be
+discarded on return. An error response is written into the buffer as a
+fetch-fault entry, which faults only if it reaches the head.
+
+5. Scoreboard and Forwarding
+============================
+
+5.1 Pending Bits
+----------------
+
+The scoreboard holds, per warp, a pending bit for each of 64 vector and 8
+predicate registers and a long-producer flag for each vector register. The
+destination's bit is set at issue and released in the cycle its register or
+predicate is written. A dependent bank read therefore reaches the macro at
+least two cycles after the write, and a read and a write never meet on one
+row. The scoreboard gives the issue stage, per warp head, whether each source,
+destination and guard is clear, forwardable or waiting on a long producer.
+
+5.2 Forwarding
+--------------
+
+ALU results are forwarded into collector slots. The issue stage keeps a shadow
+of each ALU result-buffer entry (warp, register, lane mask, superseded flag
+and whether the result has arrived). A source is forwardable when its producer
+is an ALU instruction of the same scheduler that holds a result tag, whose
+result has not arrived and does not arrive in the current cycle, that has not
+been superseded, and whose lane mask equals the launch mask. The collector
+slot then captures the value from the ALU result port by tag. A producer with a
+partial mask is not forwardable, because the lanes it leaves must come from
+the bank. Each ALU port serves one scheduler, so forwarding stays within it.
+
+5.3 Accumulate Chain
+--------------------
+
+An accumulating instruction such as ``r1 = a * b + r1`` reads and writes the
+same register. Without further help it could never forward, because its
+destination is pending, and a chain of nine FMAs per pixel would hold eight
+warps to 8/9 instructions per cycle. The issue stage therefore allows an ALU
+instruction whose pending destination is also one of its sources, when that
+source is forwardable, the producer is its only pending writer and the warp
+has no chain open. Issue marks the producer's entry superseded and opens the
+warp's chain on that register. When the producer's result is written, the
+chain closes and the pending bit stays set for the younger writer, whose own
+write releases it. Both writes use the same bank and leave the result buffer
+in arrival order, which is program order.
+
+6. Warp Pools and Selection
+===========================
+
+6.1 Two-Level Pools
+-------------------
+
+Each scheduler has an active slot table of 8 entries. Every other live warp of
+the scheduler is in the pending pool. Warp age is launch order and is kept as
+an age matrix over the 32 slots.
+
+An active warp is demoted in the cycle after its head is found waiting on a
+long producer or at a barrier. An exited or halted warp leaves its slot in the
+next cycle and is not promoted again. It drains outside the pools and keeps
+only its warp slot, so halted warps can never block the active pool.
+
+A pending warp becomes a promotion candidate when its head no longer waits on
+a long producer and it is not at a barrier. Each scheduler promotes up to two
+candidates per cycle. The classes are ranked as follows:
+
+1. Aged candidates, which have waited 64 cycles as candidates, oldest first.
+2. Wake candidates, made so by a long-latency write, oldest first.
+3. Barrier-release and launch candidates, oldest first.
+
+The SFU and LSU result buffers each write at most one entry per cycle, so at
+most two warps wake per cycle and both can be promoted at once. A warp woken
+by a write in cycle *t* is selectable by cycle *t* + 4 when a free slot is
+left for it. The aged class keeps a stream of wake candidates from holding
+launched and released warps out of the active pool.
+
+6.2 Selection
+-------------
+
+Selection is greedy-then-oldest over the ready active warps. The warp selected
+last keeps priority while it stays ready, and otherwise the oldest ready warp
+wins. Each active warp has a wait counter that runs from the first cycle its
+dependencies are clear. The counter is kept through cycles lost to a missing
+collector, quota place or load tag, and cleared on selection or on leaving the
+active pool. A warp with a count of 8 or more overrides greedy and oldest, and
+the largest count wins among such warps. When the longest-waiting one lacks
+only a structural resource, that resource is reserved for it. This keeps a warp
+that is ready only one cycle in four (behind the SFU quota, for example) from
+being passed over, and bounds the wait of a ready active warp to 16 cycles
+unless its pipe is saturated.
+
+A warp is ready when its head is valid, it is not blocked, its dependencies are
+clear (or only its guard, for an elided or control instruction), a collector is
+free, the SFU or LSU quota allows the instruction, a load finds a free tag, and
+no older SFU or LSU instruction of the warp is still in a collector. At most
+two collectors per scheduler may hold SFU instructions, and at most two may
+hold loads or stores. With the last two rules, a busy SFU or LSU, or exhausted
+tags, cannot fill the collectors with younger instructions held behind it.
+
+7. Operand Collection
+=====================
+
+A collector receives the whole instruction at issue, including its immediate
+and lane mask. Each source slot requests its bank until it is read. Each bank
+grants the slot of the oldest requesting collector, where collector age is
+allocation order, and within one collector the lowest slot. One read fills
+every slot of that collector that names the same register.
+
+New collectors are always younger, so a slot waits at most for the earlier
+slots of the older collectors on its bank. The following table gives the
+resulting bound.
+
+=========  ==========  ============================  ===============
+Variant    Collectors  Older slots ahead             Wait bound
+=========  ==========  ============================  ===============
+A          4           3 × 3 + 2                     11 cycles
+B          8           7 × 3 + 2                     23 cycles
+=========  ==========  ============================  ===============
+
+The collectors, the bank arbiters and the 512-bit crossbar form one module,
+parameterized by warps, banks, collectors and data width, with the register
+file outside it, so that it can be proved on its own at 2 warps and 2
+banks.
+
+8. Dispatch
+===========
+
+Each pipe port has one dispatch register. A complete collector moves into it
+when it is free, and the register drives the port's valid and payload until
+the pipe takes them. Within one warp, instructions leave the collectors in
+program order, so an instruction leaves only when no older instruction of its
+warp is still in a collector. A younger writer therefore reaches its pipe only
+after every older reader has its operands, which covers write-after-read, and
+each warp's loads and stores reach the LSU in program order. In variant B the
+shared SFU and LSU dispatch registers take the oldest complete collector.
+
+ALU dispatch needs a credit, which is a free entry in that port's 8-entry ALU
+result buffer, because the ALU result has no ready. An SFU request holds one of
+four SFU result entries. A load reserves one of 32 load tags at issue, and the
+tag table keeps its warp, destination, lane mask and PC until the response.
+
+9. Result Buffers and Writeback
+===============================
+
+Each pipe has an unordered result buffer: 8 entries per ALU port, 4 for the
+SFU and 4 for the LSU. The write arbiter of each bank grants one entry per
+cycle among those that target it, oldest arrival first, and writes it with its
+lane mask. The ALU is never stalled and no result is dropped. Compare results
+bypass the banks and merge into the predicate file under their guard mask.
+
+Results of one register meet only in an accumulate chain, because every other
+write-after-write is caught at issue. Write order between entries of different
+registers is therefore free. A write releases its pending bit, and a
+long-latency write also raises the wake event of its warp. A load error
+response writes nothing, releases the destination, frees the tag and halts the
+warp.
+
+10. Predication and Control
+===========================
+
+The predication unit holds each warp's launch mask and its eight 16-bit
+predicates. At issue it forms the guard mask from the guard predicate, the
+negate bit and the launch mask. An instruction with a zero guard mask is
+elided. It uses the issue slot and nothing else. Branch, exit and barrier act
+when their guard mask equals the launch mask and fault as divergent when it is
+neither that nor zero. They are resolved in the issue stage, and the warp
+cannot issue again until the outcome is applied.
+
+11. Warp Lifecycle and Faults
+=============================
+
+Each slot has a lifecycle state (free, live, leaving, holding a record) with
+its own arrived and finished bits. The barrier table has one entry per
+workgroup with expected, arrived and finished counts. An arrival, and the
+finish of an exiting or faulting warp, is registered only once the warp has
+nothing left in a collector or dispatch register, so its older stores have
+reached the LSU before another warp can pass the barrier. A warp that faults
+after its arrival was registered moves from arrived to finished in one update.
+
+In variant B a launch goes to the half with fewer occupied slots, counting
+draining warps and warps that hold a record, so a launch accepted by
+``launch_ready`` always finds a slot.
+
+A warp makes one fault record per launch. The record stays with the warp while
+it drains, so a load error that returns after exit or after a precise fault
+only sets its ``more`` flag. Once the warp has drained, the record is pushed
+into the 8-entry queue, lowest slot first, and only then is the slot freed. A
+full queue therefore holds back the slot, never the record.
+
+12. Control and Status
+======================
+
+The APB4 slave has no wait states. It holds the identification, configuration,
+control and status registers, the warp state bitmaps, the head of the fault
+queue and the counters. Each scheduler has eleven 48-bit counters. A priority
+encoder picks the single stall cause of a cycle in which the scheduler selects
+nothing, in the order bank conflict, collector, short dependency, long
+dependency, barrier, empty buffer and no warp. Each collector keeps a bit
+recording that one of its reads was denied by a conflict during its current
+occupancy, which the bank-conflict cause needs.
+
+13. Register File
+=================
+
+Each bank is a 1R1W RAM of 512-bit rows with a per-lane write mask, behind the
+RAM wrapper. Reads are synchronous with one cycle of latency. The wrapper
+tiles each bank from ASAP7 ``fakeregfile_128x64`` macros, which are 128 rows
+by 64 bits with one read port, one write port and a bit mask. A 64-bit macro
+column holds two lanes, and the lane mask drives its bit mask. The following
+table gives the tiling.
+
+=========  ===========  ===========  ===========  ================  ==============
+Variant    Bank rows    Macro rows   Macro cols   Macros per bank   Total macros
+=========  ===========  ===========  ===========  ================  ==============
+A          512          4            8            32                128
+B          256          2            8            16                128
+=========  ===========  ===========  ===========  ================  ==============
+
+The project writes its own simulation model of the macro, which returns the old
+data if a read and a write ever meet on one row. Other large arrays
+(instruction buffers, scoreboard, collectors, result buffers and the tag table)
+are coded as registers per entry, because the synthesis flow refuses inferred
+memories over 4,096 bits.
+
+14. Performance Rules
+=====================
+
+The following rules set the block's throughput. They follow from the pipeline
+above and are what the performance tests will measure against the targets of
+the Malvasia-WS requirements.
+
+* A collector turns around in 3 cycles, so four collectors offer 1.33 issues
+  per cycle and a one-cycle bank conflict costs no issue slot.
+* Dependent ALU instructions reach the ALU 5 cycles apart through forwarding,
+  against 9 cycles through the register file. An accumulate chain keeps the
+  5-cycle distance.
+* With 8 warps on a chained convolution, 5-cycle chains allow up to 8/5
+  instructions per cycle from dependencies alone, so the collectors, banks and
+  the single ALU port of variant A set the limit.
+* A woken warp is selectable within 4 cycles of its write when a slot is free.
+* A ready active warp waits at most 16 cycles unless its pipe is saturated.
+
+15. Timing
+==========
+
+The reference flow targets 333 MHz (3.0 ns) in ASAP7, where a 32-bit add stage
+takes about 1.1 ns at the slow corner. The following loops are expected to be
+the hardest:
+
+* The select and issue loop, including the forwarding and chain checks.
+* Bank arbitration into the macro address pins.
+* The 512-bit crossbar fan-out to 12 collector slots in variant A and 24 in
+  variant B, each of which also takes its ALU's result.
+* The write data multiplexer from the result buffers into each bank.
+
+A path that misses is pipelined in the RTL without changing the cycle-level
+rules of the specification, unless the rule itself is revised. Above 40,000
+cells, layout runs at reduced sizes or unit by unit from one configuration and
+one SDC. No synthesis, timing or layout run has been made yet, so no result is
+given here.

@@ -1,0 +1,1362 @@
+=====================================
+Malvasia-WS Interface Specification
+=====================================
+
+1. Overview
+===========
+
+Malvasia-WS is the warp scheduler and operand-collection engine of one 16-lane
+shader core. It holds 32 resident warps of 16 threads, fetches their 64-bit
+instructions from an instruction cache, tracks register hazards, selects
+instructions, reads their operands from a banked vector register file and sends
+them to three external pipes (ALU, SFU and LSU). Results are written back
+through per-bank write arbitration. Divergence is handled by predication alone,
+so control instructions must be uniform across the lanes of a warp.
+
+The instruction cache, the ALU, the SFU, the LSU and the workgroup dispatcher
+are outside the block. The block does no arithmetic of its own. The ALU, SFU
+and LSU compute what section 4 defines, and the block carries operands,
+results, masks and tags between them and the register file.
+
+Two variants are built from one source tree. The following table gives the
+sizes in which they differ. Everything else in this specification applies to
+both.
+
+================================  ===================  ============================
+Parameter                         Variant A            Variant B
+================================  ===================  ============================
+Top module                        ``mws_top_a``        ``mws_top_b``
+Schedulers                        1                    2 (even warps, odd warps)
+Instructions selected per cycle   1                    2
+Warps per scheduler               32                   16
+Active pool slots per scheduler   8                    8
+Operand collectors                4                    8 (0 to 3 scheduler 0,
+                                                       4 to 7 scheduler 1)
+Register file banks               4 of 512 rows        8 of 256 rows
+ALU ports (``NUM_ALU``)           1                    2 (port *s* serves
+                                                       scheduler *s*)
+SFU and LSU ports                 1 each               1 each, shared
+Load tags                         32                   32, shared
+================================  ===================  ============================
+
+Each warp has 64 vector registers (``r0`` to ``r63``) of 16 lanes by 32 bits
+and 8 predicate registers (``p0`` to ``p7``) of 16 bits. Lane *i* of a vector
+occupies bits [32i+31:32i], and bit *i* of a predicate or mask belongs to lane
+*i*. Workgroups are numbered 0 to 7 and warp slots 0 to 31. In variant B
+scheduler *s* owns the warps whose slot index has bit 0 equal to *s*.
+
+A program counter (PC) is a 24-bit instruction word address, where one word is
+64 bits. PC arithmetic wraps modulo 2\ :sup:`24`.
+
+2. Clock and Reset
+==================
+
+The block has one clock, ``clk``, and all ports are synchronous to its rising
+edge. The reference flow runs it at 333 MHz. There is one reset, ``rst_n``,
+which is synchronous and active low.
+
+A cycle in which ``rst_n`` is low is a reset cycle. During reset all
+valid and ready outputs of the block are low, so no port transfers anything,
+and the block ignores ``ic_rsp_valid`` and ``alu_rsp_valid``. One reset cycle
+is enough. At the clock edge that ends it the block clears all control state:
+warp slots, pools, instruction buffers, scoreboard, collectors, dispatch
+registers, result buffers, load tags, barrier table, held fault records, the
+fault queue, counters and the APB registers, which take the reset values of
+section 11. Register file contents are not cleared. Predicate registers are
+cleared at each launch instead (section 7.1), and a program must not read a
+vector register it has not written.
+
+A reset in the middle of traffic discards everything in flight. No completion
+is reported for workgroups that were running, and faults not yet popped are
+lost. The environment (dispatcher, instruction cache and pipes) must be reset
+together with the block, and no response to a request made before the reset
+may arrive after it.
+
+The first cycle after reset is the first cycle with ``rst_n`` high. In that
+cycle all ports can transfer: ``launch_ready``, ``sfu_rsp_ready`` and
+``lsu_rsp_ready`` are high, and an APB access completes. The block has no
+request to make yet, so its request valids and ``done_valid`` are low.
+
+3. Ports
+========
+
+3.1 Handshake Rules
+-------------------
+
+Every port except the instruction cache response and the ALU result is a
+valid/ready pair. The following rules apply to all of them.
+
+* A transfer takes place in a cycle in which valid and ready are both high.
+* Once the sender raises valid, it holds valid and every payload bit stable
+  until the transfer.
+* A ready output of the block does not depend combinationally on a valid input
+  of the same cycle.
+* A valid output of the block and its payload do not depend combinationally on
+  the ready input of the same cycle, so the environment may compute its ready
+  from the block's valid.
+* The environment may raise and lower its own ready in any cycle.
+
+The instruction cache response and the ALU result have no ready. The block
+takes them in the cycle they are valid.
+
+In the port tables, *W* is the width in bits and *Dir* is seen from the block.
+Ports of the ALU are packed arrays indexed by port number
+(``[NUM_ALU-1:0]``), and the width given is that of one port.
+
+3.2 Clock and Reset Ports
+-------------------------
+
+The following table lists the clock and reset ports.
+
+==========  ===  ===  ===================================================
+Port        Dir  W    Description
+==========  ===  ===  ===================================================
+``clk``     in   1    Clock. All ports are sampled at its rising edge.
+``rst_n``   in   1    Synchronous reset, active low (section 2).
+==========  ===  ===  ===================================================
+
+3.3 Launch
+----------
+
+The workgroup dispatcher starts one warp per transfer on the launch port. The
+following table lists its signals.
+
+===================  ===  ===  ===============================================
+Port                 Dir  W    Description
+===================  ===  ===  ===============================================
+``launch_valid``     in   1    Launch request.
+``launch_ready``     out  1    A warp slot is free (section 7.1).
+``launch_wg``        in   3    Workgroup index, 0 to 7.
+``launch_wg_size``   in   6    Warps in the workgroup, 1 to 32.
+``launch_pc``        in   24   Start PC.
+``launch_mask``      in   16   Launch mask (lanes that run).
+===================  ===  ===  ===============================================
+
+``launch_ready`` is high in a cycle when a warp slot is free at the start of
+that cycle. A slot freed during the cycle counts from the next cycle. At most
+one warp is launched per cycle. The warp that takes slot *w* in cycle *t*
+exists from cycle *t* + 1. The dispatcher must follow these rules, which are
+checked by assertions, and the behaviour is undefined when it does not:
+
+* ``launch_wg_size`` is between 1 and 32.
+* Exactly ``launch_wg_size`` warps are launched for each workgroup, with the
+  value given by the first launch. Later launches to the same open workgroup
+  carry any value, which is ignored.
+* A workgroup index is not reused until its completion has been transferred
+  (section 3.4). It may be reused from the cycle after that transfer.
+
+3.4 Completion
+--------------
+
+The block reports each finished workgroup on the completion port. The
+following table lists its signals.
+
+===============  ===  ===  ==================================================
+Port             Dir  W    Description
+===============  ===  ===  ==================================================
+``done_valid``   out  1    A workgroup has completed.
+``done_ready``   in   1    The dispatcher takes the report.
+``done_wg``      out  3    Workgroup index.
+``done_fault``   out  1    At least one warp of the workgroup made a fault
+                           record, of any code.
+===============  ===  ===  ==================================================
+
+A workgroup completes when all its warps have been launched, have finished
+(by exit or fault) and have freed their slots (section 7.4). When several
+workgroups are complete, the lowest index is offered first. An offer is held
+until it is taken, so a lower index completing later waits for the next offer.
+Each workgroup is reported exactly once.
+
+3.5 Instruction Cache
+---------------------
+
+The block fetches 128-bit pairs of instruction words from the instruction cache
+port. The following table lists its signals.
+
+==================  ===  ===  ===================================================
+Port                Dir  W    Description
+==================  ===  ===  ===================================================
+``ic_req_valid``    out  1    Fetch request.
+``ic_req_ready``    in   1    The cache takes the request.
+``ic_req_addr``     out  24   Word address of the pair. Bit 0 is always 0.
+``ic_req_warp``     out  5    Requesting warp.
+``ic_rsp_valid``    in   1    Response, taken in the cycle it is valid.
+``ic_rsp_warp``     in   5    Warp of the response.
+``ic_rsp_data``     in   128  Word ``ic_req_addr`` in [63:0], word
+                              ``ic_req_addr + 1`` in [127:64].
+``ic_rsp_error``    in   1    Neither word of the pair is usable.
+==================  ===  ===  ===================================================
+
+Each warp has at most one request outstanding, so ``ic_rsp_warp`` identifies
+the request. The response must arrive at least one cycle after the transfer
+of its request, and responses of different warps may arrive in any order. At
+most one response arrives per cycle. Buffer space is reserved when the request
+is sent, so the response has no ready.
+
+The block requests the pair that contains the warp's PC. When the PC is odd,
+only the upper word is used. A response of a warp whose PC was redirected by a
+taken branch while the request was outstanding is discarded. An error response
+causes no fault by itself. The warp faults (``FAULT_FETCH``) only when it
+reaches the first word it needed from that pair, as section 8 describes.
+
+Fetch requests are made one per cycle. Active-pool warps are served before
+pending ones, and oldest first (in launch order) within each group. A warp is
+fetched when it is live, has no request outstanding and its instruction buffer
+will be empty at the end of the cycle.
+
+3.6 ALU
+-------
+
+Each ALU port takes one instruction of its scheduler per cycle and returns its
+result exactly 4 cycles later. The following table lists the signals of one
+port. Variant B has two ports, and port *s* carries only instructions of
+scheduler *s*.
+
+===================  ===  ===  =================================================
+Port                 Dir  W    Description
+===================  ===  ===  =================================================
+``alu_req_valid``    out  1    Request.
+``alu_req_ready``    in   1    The ALU takes the request.
+``alu_req_tag``      out  3    Result tag, 0 to 7.
+``alu_req_op``       out  8    Opcode (section 4.3).
+``alu_req_warp``     out  5    Warp slot (used by ``S2R``).
+``alu_req_wg``       out  3    Workgroup (used by ``S2R``).
+``alu_req_rank``     out  5    Rank in the workgroup (used by ``S2R``).
+``alu_req_pc``       out  24   PC of the instruction.
+``alu_req_mask``     out  16   Guard mask. Only these lanes are written.
+``alu_req_imm``      out  27   Immediate field, unextended.
+``alu_req_a``        out  512  Value of ``src0``.
+``alu_req_b``        out  512  Value of ``src1``.
+``alu_req_c``        out  512  Value of ``src2``.
+``alu_rsp_valid``    in   1    Result, exactly 4 cycles after the request
+                               transfer.
+``alu_rsp_tag``      in   3    Tag of the request.
+``alu_rsp_data``     in   512  Result. For compares bit *i* is the condition
+                               of lane *i* and bits [511:16] are zero.
+===================  ===  ===  =================================================
+
+Operands an opcode does not read, and result lanes outside the mask, are don't
+care. A request transferred in cycle *t* must return its result in cycle
+*t* + 4 with the same tag. The ALU result has no ready and cannot be refused.
+Each request holds a result-buffer entry from dispatch, and the tag names that
+entry. The ALU model holds ``alu_req_ready`` high in normal runs. The block
+tolerates it low and then waits, and the 4-cycle result rule still applies to
+the transfer cycle.
+
+3.7 SFU
+-------
+
+The SFU port is shared by both schedulers in variant B. The following table
+lists its signals.
+
+===================  ===  ===  ================================================
+Port                 Dir  W    Description
+===================  ===  ===  ================================================
+``sfu_req_valid``    out  1    Request.
+``sfu_req_ready``    in   1    The SFU takes the request.
+``sfu_req_tag``      out  2    Result tag, 0 to 3.
+``sfu_req_op``       out  8    Opcode (section 4.7).
+``sfu_req_warp``     out  5    Warp slot.
+``sfu_req_pc``       out  24   PC of the instruction.
+``sfu_req_mask``     out  16   Guard mask.
+``sfu_req_a``        out  512  Value of ``src0``.
+``sfu_rsp_valid``    in   1    Result.
+``sfu_rsp_ready``    out  1    The block takes the result.
+``sfu_rsp_tag``      in   2    Tag of the request.
+``sfu_rsp_data``     in   512  Result. Lanes outside the mask are don't care.
+===================  ===  ===  ================================================
+
+The SFU takes one request every 4 cycles. Its ``sfu_req_ready`` is low for the
+3 cycles after each transfer. It offers each result 12 cycles after the
+request transfer, or later when the block holds ``sfu_rsp_ready`` low, and
+returns results in the order it took the requests. A request holds one of the
+four SFU result entries from dispatch, so ``sfu_rsp_ready`` is high whenever
+the block is out of reset.
+
+3.8 LSU
+-------
+
+The LSU port carries loads and stores and is shared by both schedulers in
+variant B. The following table lists its signals.
+
+===================  ===  ===  ================================================
+Port                 Dir  W    Description
+===================  ===  ===  ================================================
+``lsu_req_valid``    out  1    Request.
+``lsu_req_ready``    in   1    The LSU takes the request.
+``lsu_req_store``    out  1    1 for a store, 0 for a load.
+``lsu_req_tag``      out  5    Load tag, 0 to 31. Don't care for stores.
+``lsu_req_warp``     out  5    Warp slot.
+``lsu_req_pc``       out  24   PC of the instruction.
+``lsu_req_mask``     out  16   Guard mask. Only these lanes are accessed.
+``lsu_req_imm``      out  27   Immediate field, unextended.
+``lsu_req_addr``     out  512  Value of ``src0`` (addresses).
+``lsu_req_data``     out  512  Value of ``src1`` for stores. Don't care for
+                               loads.
+``lsu_rsp_valid``    in   1    Load result.
+``lsu_rsp_ready``    out  1    The block takes the result.
+``lsu_rsp_tag``      in   5    Load tag of the request.
+``lsu_rsp_data``     in   512  Load data. Lanes outside the mask are don't
+                               care.
+``lsu_rsp_error``    in   1    The load failed (section 8.4). Data is ignored.
+===================  ===  ===  ================================================
+
+The LSU performs accesses in the order it takes them and may return load
+results in any order. Up to 32 loads are outstanding, one per tag. A tag is
+reserved when the load is selected and is free again in the cycle after its
+response transfer. Stores get no response, and the block sees no store error.
+``lsu_rsp_ready`` is low only while the four LSU result entries are all
+occupied. The LSU must not respond with a tag that has no outstanding load.
+
+3.9 APB4
+--------
+
+Control and status registers are reached through an APB4 slave. The following
+table lists its signals.
+
+=================  ===  ===  ===================================================
+Port               Dir  W    Description
+=================  ===  ===  ===================================================
+``apb_psel``       in   1    Select.
+``apb_penable``    in   1    Access phase.
+``apb_pwrite``     in   1    1 for a write.
+``apb_paddr``      in   12   Byte address. Bits [1:0] are ignored.
+``apb_pwdata``     in   32   Write data.
+``apb_pstrb``      in   4    Write strobes. Must be ``4'hF`` on writes.
+``apb_pprot``      in   3    Ignored.
+``apb_prdata``     out  32   Read data, valid in the access phase.
+``apb_pready``     out  1    High whenever ``apb_psel`` is high outside reset.
+``apb_pslverr``    out  1    Error, valid in the access phase.
+=================  ===  ===  ===================================================
+
+An access completes in its first access phase, with no wait states. A read
+returns the register state at the start of the access cycle. A write takes
+effect at the end of the access cycle, so it is visible from the next cycle.
+``apb_pslverr`` is raised in the access phase, and the access changes nothing
+and reads as zero, in these cases:
+
+* The address is not mapped (section 11.2).
+* A write goes to a read-only register.
+* A write has ``apb_pstrb`` other than ``4'hF``.
+
+A read of the write-only register returns zero without error. Reads ignore
+``apb_pstrb``.
+
+3.10 Interrupt
+--------------
+
+The following table lists the interrupt output.
+
+=========  ===  ===  ===========================================================
+Port       Dir  W    Description
+=========  ===  ===  ===========================================================
+``irq``    out  1    Fault queue not empty and ``CTRL.IRQ_EN`` set. Level,
+                     driven from a register.
+=========  ===  ===  ===========================================================
+
+``irq`` in cycle *t* + 1 equals ``CTRL.IRQ_EN`` and ``STATUS.NOT_EMPTY`` as
+they read in cycle *t*. A record pushed into an empty queue at the end of
+cycle *t* therefore shows in ``STATUS`` in cycle *t* + 1 and on ``irq`` in
+cycle *t* + 2.
+
+4. Instruction Set
+==================
+
+4.1 Format
+----------
+
+An instruction is one 64-bit word. The following table gives its fields.
+
+=========  ==============  ======================================================
+Bits       Field           Use
+=========  ==============  ======================================================
+[63:56]    ``opcode``      Operation (section 4.3).
+[55]       ``guard_en``    1 to guard the instruction with a predicate.
+[54]       ``guard_neg``   1 to use the inverted predicate.
+[53:51]    ``guard_pred``  Guard predicate, ``p0`` to ``p7``.
+[50:45]    ``dst``         Destination vector register. Compares use
+                           ``dst[2:0]`` as the predicate register and ignore
+                           ``dst[5:3]``.
+[44:39]    ``src0``        First source register.
+[38:33]    ``src1``        Second source register.
+[32:27]    ``src2``        Third source register.
+[26:0]     ``imm``         Signed immediate. Where it is used as a value it is
+                           sign-extended to 32 bits, written ``sext(imm)``.
+=========  ==============  ======================================================
+
+Fields an opcode does not use may hold any value. The word at PC is bits
+[63:0] of the pair when PC is even and bits [127:64] when PC is odd.
+
+4.2 Execution Model
+-------------------
+
+Each lane computes independently, with operands *a*, *b* and *c* taken from
+``src0``, ``src1`` and ``src2`` of that lane. Integer arithmetic is modulo
+2\ :sup:`32`. An instruction writes only the lanes of its guard mask (section
+5). After each instruction other than a taken branch the PC advances by one.
+
+4.3 Opcodes
+-----------
+
+The following table lists the opcodes. The *Reads* column gives the source
+registers read from the register file. An opcode not in the table is illegal
+and raises ``FAULT_ILLEGAL`` (section 8).
+
+=========  ====  =======  ==========  =============================================
+Mnemonic   Hex   Class    Reads       Result per lane
+=========  ====  =======  ==========  =============================================
+NOP        00    control  none        None.
+EXIT       01    control  none        The warp exits.
+BAR        02    control  none        The warp waits at its workgroup barrier.
+BRA        03    control  none        PC becomes PC + ``sext(imm)``.
+IADD       10    ALU      a, b        a + b
+ISUB       11    ALU      a, b        a - b
+IMUL       12    ALU      a, b        Low 32 bits of a × b
+IMAD       13    ALU      a, b, c     Low 32 bits of a × b + c
+AND        14    ALU      a, b        a AND b
+OR         15    ALU      a, b        a OR b
+XOR        16    ALU      a, b        a XOR b
+SHL        17    ALU      a, b        a shifted left by b[4:0]
+SHR        18    ALU      a, b        a shifted right logically by b[4:0]
+SRA        19    ALU      a, b        a shifted right arithmetically by b[4:0]
+IMIN       1A    ALU      a, b        Signed minimum
+IMAX       1B    ALU      a, b        Signed maximum
+MOV        1C    ALU      a           a
+MOVI       1D    ALU      none        ``sext(imm)``
+IADDI      1E    ALU      a           a + ``sext(imm)``
+FADD       20    ALU      a, b        a + b
+FSUB       21    ALU      a, b        a - b
+FMUL       22    ALU      a, b        a × b
+FFMA       23    ALU      a, b, c     a × b + c, fused, one rounding
+FMIN       24    ALU      a, b        Minimum (section 4.4)
+FMAX       25    ALU      a, b        Maximum (section 4.4)
+I2F        26    ALU      a           Signed integer a to binary32
+F2I        27    ALU      a           Binary32 a to signed integer (section 4.4)
+S2R        28    ALU      none        Special register ``imm[1:0]`` (section 4.6)
+ISETP      30    compare  a, b        Integer condition ``imm[2:0]`` into
+                                      predicate ``dst[2:0]``
+FSETP      31    compare  a, b        Float condition ``imm[2:0]`` into predicate
+                                      ``dst[2:0]``
+RCP        40    SFU      a           1 / a
+RSQ        41    SFU      a           1 / sqrt(a)
+SIN        42    SFU      a           sin(a), a in radians
+COS        43    SFU      a           cos(a), a in radians
+EX2        44    SFU      a           2 to the power a
+LG2        45    SFU      a           Base-2 logarithm of a
+LD         50    load     a           Word at address a + ``sext(imm)``
+ST         51    store    a, b        b stored at address a + ``sext(imm)``
+=========  ====  =======  ==========  =============================================
+
+ALU and compare instructions are short-latency producers. SFU and load
+instructions are long-latency producers. Stores and control instructions
+write no register.
+
+4.4 Floating Point
+------------------
+
+FADD to I2F operate on IEEE 754 binary32 values. The following rules apply.
+
+* Rounding is to nearest, ties to even. FFMA rounds once.
+* Subnormal inputs and results are kept. Nothing is flushed to zero.
+* A NaN result of FADD, FSUB, FMUL, FFMA, FMIN or FMAX is returned as
+  ``0x7FC00000``. Signalling and quiet NaN inputs are treated alike.
+* FMIN and FMAX return the other operand when exactly one operand is a NaN,
+  and ``0x7FC00000`` when both are. They order -0 below +0, so FMIN of the two
+  zeros is -0 and FMAX is +0.
+* F2I rounds toward zero and saturates. Values at or above 2\ :sup:`31`
+  (including +infinity) give ``0x7FFFFFFF``, values below -2\ :sup:`31`
+  (including -infinity) give ``0x80000000``, and a NaN gives 0.
+* No exception flags are kept.
+
+4.5 Compares
+------------
+
+ISETP and FSETP evaluate the condition selected by ``imm[2:0]`` in each lane
+and merge it into predicate ``dst[2:0]`` under the guard mask (section 5.3).
+The following table gives the conditions. ISETP compares signed integers
+except for codes 6 and 7. FSETP conditions 0 to 5 are ordered, so a NaN
+operand makes them false, except NE, which is then true. As usual, -0 equals
++0.
+
+====  =====================  ============================
+Code  ISETP                  FSETP
+====  =====================  ============================
+0     a = b                  a = b
+1     a ≠ b                  a ≠ b, or unordered
+2     a < b                  a < b
+3     a ≤ b                  a ≤ b
+4     a > b                  a > b
+5     a ≥ b                  a ≥ b
+6     a < b, unsigned        a < b, or unordered
+7     a ≥ b, unsigned        a ≥ b, or unordered
+====  =====================  ============================
+
+4.6 Special Registers
+---------------------
+
+S2R writes the special register selected by ``imm[1:0]`` to each lane of the
+guard mask. The following table gives the selection. The ALU takes the warp
+slot, workgroup and rank from the request and knows the lane index itself.
+
+=============  ===========  =====================================================
+``imm[1:0]``   Name         Value
+=============  ===========  =====================================================
+0              lane index   *i* in lane *i*, 0 to 15
+1              warp slot    Slot index of the warp, 0 to 31
+2              workgroup    Workgroup index, 0 to 7
+3              rank         Launch order of the warp within its workgroup, 0 to
+                            31
+=============  ===========  =====================================================
+
+The first warp launched to a workgroup index after the index was opened has
+rank 0, the next rank 1, and so on. A warp launched with a zero mask takes a
+rank too.
+
+4.7 SFU Functions
+-----------------
+
+RCP, RSQ, SIN, COS, EX2 and LG2 take and return binary32 values. Their
+accuracy is that of the SFU, and the block carries the results unchanged. The
+SFU model and the reference model must use the same functions of the C
+library (``1.0f / x``, ``1.0f / sqrtf(x)``, ``sinf``, ``cosf``, ``exp2f`` and
+``log2f``).
+
+4.8 Load and Store
+------------------
+
+Memory is an array of 32-bit words with word addresses. The address of lane
+*i* is lane *i* of ``src0`` plus ``sext(imm)``, modulo 2\ :sup:`32`. Only the
+lanes of the guard mask are accessed. LD writes the loaded word into lane *i*
+of ``dst``. ST writes lane *i* of ``src1`` to memory. When two lanes of one
+store name the same address, the higher lane's value is stored. The LSU
+performs requests in the order it takes them, so a load sees all stores taken
+before it. A load that fails returns an error (section 8.4).
+
+4.9 Control
+-----------
+
+NOP, EXIT, BAR and BRA are resolved by the block when they are selected, and
+no pipe is involved. BRA redirects the warp to PC + ``sext(imm)``. Section 5.4
+decides whether a control instruction takes effect, is elided or faults. An
+elided BRA is a branch not taken, and the warp continues at PC + 1. EXIT and
+BAR are described in section 7. A warp issues nothing after a control
+instruction until its outcome has been applied.
+
+5. Predication
+==============
+
+5.1 Guard Mask
+--------------
+
+The guard mask of an instruction is computed when it is selected, from the
+predicate register as it stands after all older writes of the warp.
+
+``guard_mask = (guard_en ? (guard_neg ? ~p[guard_pred] : p[guard_pred]) : 16'hFFFF) & launch_mask``
+
+5.2 Elision
+-----------
+
+A non-control instruction with a zero guard mask is elided. It takes the issue
+slot, waits only for its guard predicate to have no pending write, reads no
+operand, reserves nothing, marks no register pending and goes to no pipe. It
+counts in ``ELIDED`` and not in ``ISSUED``. Its source and destination
+registers may still be pending when it is elided.
+
+An illegal opcode faults whatever its guard (section 8), so it is never
+elided.
+
+5.3 Write Masks
+---------------
+
+An instruction that is not elided runs with its guard mask as lane mask. It
+writes only those lanes of its vector destination, and the other lanes keep
+their values. A compare merges its result into the predicate register, so that
+for each lane *i* in the guard mask ``p[dst][i]`` takes the condition and the
+other bits are unchanged. Loads and stores access only the lanes of the guard
+mask. Each pipe request carries the guard mask.
+
+5.4 Uniform Control
+-------------------
+
+BRA, EXIT and BAR must be uniform across the launched lanes of the warp. Each
+waits only for its guard predicate and then acts on its guard mask as follows:
+
+* Equal to the launch mask: the instruction takes effect and counts in
+  ``ISSUED``.
+* Zero: the instruction is elided, counts in ``ELIDED`` and the warp continues
+  at PC + 1.
+* Any other value: a precise ``FAULT_DIVERGENT`` with the guard mask in the
+  record.
+
+An unguarded control instruction always takes effect. A warp launched with a
+partial mask is therefore uniform whenever its launched lanes agree. NOP never
+faults. It is elided when its guard mask is zero and otherwise counts in
+``ISSUED``.
+
+6. Register File Mapping
+========================
+
+The vector register file has ``NUM_BANKS`` banks (4 in variant A, 8 in
+variant B) of 512-bit rows, each with one read and one write port. Register
+*r* of warp *w* is placed in bank ``(r + w) mod NUM_BANKS`` at row
+``{w, r[5:log2(NUM_BANKS)]}``. The following table gives the row width and an
+example.
+
+=========  =========  ==========  =================================
+Variant    Banks      Row bits    ``r13`` of warp 6
+=========  =========  ==========  =================================
+A          4          9           bank 3, row ``{6, 3}`` = 99
+B          8          8           bank 3, row ``{6, 1}`` = 49
+=========  =========  ==========  =================================
+
+Each bank grants one read and performs one write per cycle. Predicate
+registers are held in flops, not in the banks.
+
+7. Warp Lifecycle
+=================
+
+7.1 Launch
+----------
+
+In variant A a launch takes the lowest free slot. In variant B the slots form
+an even half (0, 2, ..., 30) and an odd half (1, 3, ..., 31). A launch takes
+the lowest free slot of the half with fewer occupied slots, and the even half
+on a tie. A slot is occupied while it holds a warp that is live, draining or
+holding a fault record. This choice always finds a free slot when
+``launch_ready`` is high.
+
+At launch the warp gets its start PC and launch mask, predicates ``p0`` to
+``p7`` are cleared to zero, its scoreboard is clear and its instruction buffer
+empty. It gets the next rank of its workgroup and becomes the youngest warp in
+age order, where age is launch order. The first launch to an idle workgroup
+index opens it with ``launch_wg_size`` as its expected warp count.
+
+The warp enters a free active slot of its scheduler directly when one is free
+and no promotion candidate of that scheduler is waiting. Otherwise it enters
+the pending pool as a launch candidate (section 9.1).
+
+A launch with a zero mask is a launch fault. The warp takes a slot and a rank
+but enters neither pool and never fetches or runs. It makes a
+``FAULT_LAUNCH`` record with the launch PC and a zero mask, counts as finished
+at once, and frees its slot when the record has been queued.
+
+7.2 Barriers
+------------
+
+Each workgroup has a barrier with an expected count (the workgroup size), an
+arrived count and a finished count. Each warp has its own arrived and finished
+bits, so it is counted at most once in each.
+
+When BAR takes effect, the warp waits at the barrier. It is not ready and is
+demoted in the next cycle. Its arrival is counted in the first cycle in which
+no collector or dispatch register holds an instruction of it. Its stores
+selected before the BAR have then been taken by the LSU.
+
+The barrier releases in the cycle in which the arrived count is non-zero and
+equals the expected count minus the finished count. Warps not yet launched are
+part of the expected count, so a barrier cannot release before all warps of
+the workgroup have launched or finished. On release all waiting warps of the
+workgroup leave the barrier together, the arrived count returns to zero, and
+the released warps become promotion candidates. A warp whose BAR was elided
+does not arrive.
+
+7.3 Exit, Halt and Drain
+------------------------
+
+A warp leaves when EXIT takes effect or when it takes a fault. It selects
+nothing after the exit or faulting instruction (for a load error, nothing
+after the response cycle), leaves its active slot in the next cycle, if it
+holds one, and is never promoted again. Older instructions already selected
+complete and write.
+
+A leaving warp is counted as finished in the first cycle in which no collector
+or dispatch register holds an instruction of it. Only the first of its exit
+and faults counts. If its arrival at a barrier had been counted, the same
+update moves it from arrived to finished.
+
+A leaving warp drains. It frees its slot in the first cycle in which all of
+these hold:
+
+* No collector or dispatch register holds an instruction of it.
+* Its scoreboard is clear, so all outstanding loads have returned and all
+  results have been written.
+* No fetch of it is outstanding.
+* Its fault record, if it has one, has entered the fault queue.
+
+A slot freed in cycle *t* can take a launch from cycle *t* + 1.
+
+7.4 Completion
+--------------
+
+A workgroup completes when its expected number of warps have all launched,
+finished and freed their slots. It is then offered on the completion port
+(section 3.4) with ``done_fault`` set if any of its warps made a fault record.
+Because a slot is freed only after its record has been queued, all records of
+the workgroup are in the fault queue, or already popped, when the completion is
+offered. The workgroup index becomes idle when the completion transfers.
+
+8. Faults
+=========
+
+8.1 Fault Codes
+---------------
+
+The following table lists the fault codes.
+
+====  ======================  =========  ================================================
+Code  Name                    Kind       Cause
+====  ======================  =========  ================================================
+1     ``FAULT_DIVERGENT``     precise    Control instruction whose guard mask is neither
+                                         zero nor the launch mask.
+2     ``FAULT_ILLEGAL``       precise    Opcode not in section 4.3.
+3     ``FAULT_FETCH``         precise    Instruction word from an error response of the
+                                         instruction cache.
+4     ``FAULT_LOAD``          imprecise  Load response with ``lsu_rsp_error`` set.
+5     ``FAULT_LAUNCH``        launch     Launch with a zero mask.
+====  ======================  =========  ================================================
+
+8.2 Fault Record
+----------------
+
+The following table gives the contents of a record.
+
+==========  =====  ==============================================================
+Field       Bits   Value
+==========  =====  ==============================================================
+warp        5      Warp slot.
+wg          3      Workgroup.
+code        3      Fault code.
+more        1      A later error of the same warp occurred (section 8.5).
+pc          24     PC of the faulting instruction, the failed load or the launch.
+mask        16     Guard mask for ``FAULT_DIVERGENT``, lane mask of the load for
+                   ``FAULT_LOAD``, launch mask for ``FAULT_ILLEGAL`` and
+                   ``FAULT_FETCH``, zero for ``FAULT_LAUNCH``.
+==========  =====  ==============================================================
+
+8.3 Precise Faults
+------------------
+
+A precise fault is taken when the faulting instruction reaches the head of the
+warp's buffer and would be selected. The warp halts at that instruction. The
+faulting instruction and everything younger are never selected, write nothing
+and go to no pipe. Older instructions in collectors and pipes complete and
+write. An illegal or fetch-error head needs no operand or guard and faults as
+soon as the warp is active and not blocked. A fetch error is reported at the
+PC of the first word the warp needed from the failed pair. A failed pair that
+a taken branch discards causes no fault. A fault cycle counts in no counter
+and does not show as an issue on the trace interface.
+
+8.4 Load Errors
+---------------
+
+A load error is imprecise. The failed load writes nothing, so its destination
+keeps its old value in every lane. Its pending bit is released and its tag is
+freed. The warp halts in the response cycle and selects nothing from the next
+cycle on. Instructions younger than the load that were selected before the
+halt are not undone. They complete and write like any other, and the record
+names the load, not the last instruction that ran. Because no instruction that
+reads the load's destination can be selected before the release, none of them
+runs with the stale value.
+
+To follow a load error, the testbench takes the set of instructions the warp
+ran after the load from the issue events of the trace interface (section 14),
+not from the program.
+
+A load error also makes a record when the warp has already exited. It sets
+``more`` in the record the warp already holds when it has one.
+
+8.5 Record and Queue Rules
+--------------------------
+
+Each warp makes at most one record per launch, at its first fault or load
+error. Every later error of that warp, whether a load error after a fault,
+after exit or after another load error, sets ``more`` and changes nothing else
+in the record.
+
+The record stays with its warp until the warp has drained (section 7.3), so
+that a late load error still finds it. It is then pushed into the fault queue,
+which holds 8 records. Records enter the queue one per cycle, lowest warp slot
+first among the warps ready to push. A push needs the queue not full at the
+start of the cycle. While the queue is full, the warp keeps its record and its
+slot, so no record is lost. Other warps keep running throughout.
+
+Software reads the head record through ``FAULT_INFO``, ``FAULT_PC`` and
+``FAULT_MASK`` and removes it by writing ``FAULT_POP`` (section 11).
+
+9. Scheduling
+=============
+
+9.1 Pools
+---------
+
+Each scheduler has an active pool of 8 slots. The pending pool of a scheduler
+is every other live warp it owns. Only active warps are selected.
+
+An active warp is demoted, leaving its slot in the next cycle, when its head
+waits on a long-latency producer (a source or destination it uses is pending
+with a load or SFU result) or when it waits at a barrier. An exited or halted
+warp leaves its slot in the next cycle and goes to neither pool.
+
+A pending warp becomes a promotion candidate when its head no longer waits on
+a long-latency producer and it is not at a barrier. Each scheduler promotes up
+to two candidates per cycle into free active slots, in this order:
+
+1. Aged candidates, which have been candidates for 64 cycles or more, oldest
+   first.
+2. Wake candidates, which were demoted for a long-latency producer, oldest
+   first.
+3. Barrier-release and launch candidates, oldest first.
+
+Oldest means earliest launched. A launched warp skips the pending pool only
+when a slot is free and no candidate is waiting (section 7.1).
+
+9.2 Readiness
+-------------
+
+An active warp is dependency-ready when its head entry is valid, it is not
+blocked (at a barrier, exited, halted or waiting for a control outcome) and
+the registers its head uses have no pending write that stops it. For an
+instruction that is not elided or control this means that each source read is
+not pending or is forwardable, the vector destination is not pending (or is an
+accumulate chain, section 10.2), and the predicate destination and guard
+predicate are not pending. An elided or control instruction only needs its
+guard predicate not pending. An illegal or fetch-error head is dependency-ready
+as soon as it is valid and the warp is not blocked.
+
+A dependency-ready warp is ready in every respect when, for an instruction
+bound for a collector, all of these also hold:
+
+* A collector of its scheduler is free.
+* For an SFU instruction, fewer than 2 collectors of the scheduler hold SFU
+  instructions.
+* For a load or store, fewer than 2 collectors of the scheduler hold LSU
+  instructions.
+* For a load, a load tag is free. The tag is reserved at selection.
+* No older SFU or LSU instruction of the same warp is still in a collector.
+
+In variant B the load tags are shared. In each cycle the scheduler favoured by
+a bit that alternates every cycle counts a tag as free when one is free, and
+the other scheduler only when two or more are free.
+
+9.3 Selection
+-------------
+
+Each scheduler selects at most one ready warp per cycle, greedy-then-oldest.
+The warp selected last keeps priority while it stays ready, and otherwise the
+oldest ready warp is selected. Selection stops while ``CTRL.ISSUE_EN`` is 0.
+
+Each active warp has a wait count. It runs in every cycle in which the warp is
+dependency-ready and not selected, and it keeps its value through cycles lost
+to a missing collector, pipe quota or load tag. It returns to zero when the
+warp is selected or leaves the active pool. A warp with a wait count of 8 or
+more is starving, and starving warps take precedence over the greedy and
+oldest rules. Among starving warps the largest wait count wins, and the oldest
+on a tie.
+
+When the longest-waiting starving warp is held back only by a collector, an
+SFU or LSU quota place or a load tag, that kind of resource is reserved for
+it. No other warp of the scheduler may take one until the starving warp has
+been selected. In variant B a load tag reservation holds for both schedulers.
+
+9.4 Bounds
+----------
+
+A pipe is saturated in a cycle when its request port shows valid high and
+ready low. For a load, the LSU also counts as saturated in a cycle in which no
+load tag is free. The ALU is not saturated while ``alu_req_ready`` is high.
+
+The following bounds hold and are checked by assertions:
+
+* An active warp that is ready in every respect in cycle *t* is selected no
+  later than cycle *t* + 16.
+* An active warp that is dependency-ready in every cycle from *t* on is
+  selected no later than cycle *t* + 16.
+* When a load or SFU result written in cycle *t* clears the last long-latency
+  dependency of a pending warp's head, that warp is in the active pool and can
+  be selected in cycle *t* + 4 at the latest. This holds when a free active
+  slot is left for it by the candidates ranked ahead of it.
+
+The first two bounds hold when ``CTRL.ISSUE_EN`` stays 1 and the pipe of the
+head instruction is not saturated in any cycle of the window. A saturated SFU
+or LSU spreads its warps over a longer wait, which no scheduling rule can
+remove.
+
+10. Hazards and Ordering
+========================
+
+10.1 Scoreboard
+---------------
+
+Each warp has a pending bit for each of its 64 vector and 8 predicate
+registers. The destination's bit is set when the instruction is selected and
+is visible from the next cycle. It is released in the cycle the register or
+predicate is written, and a later reader is selected no earlier than the next
+cycle. Each pending vector register also records whether its producer is a
+long-latency one (SFU or load). Elided instructions set no pending bit.
+
+10.2 Forwarding and the Accumulate Chain
+----------------------------------------
+
+A vector source is forwardable when its producer is an ALU instruction (not a
+compare) of the same scheduler that holds an ALU result tag, whose result has
+not arrived and does not arrive in the current cycle, that has not been
+superseded, and whose lane mask equals the warp's launch mask. The consumer's
+collector slot then captures the result from the ALU result port by tag
+instead of reading the bank. A producer with a partial mask is not
+forwardable, because the lanes it does not write must come from the bank.
+Forwarding does not cross schedulers.
+
+An ALU instruction may be selected while its own vector destination is
+pending, provided that the destination is also one of its sources, that
+source is forwardable with the producer as the only pending writer, and the
+warp has no chain open. The accumulating form ``r1 = a * b + r1`` is the
+common case. Selection then marks the producer superseded and opens the
+warp's chain on that register. When the producer's result is written, the
+chain closes and the pending bit stays set, owned by the younger instruction,
+whose write releases it. Both writes go to the same bank in arrival order, so
+they happen in program order.
+
+With forwarding, dependent ALU instructions reach the ALU 5 cycles apart
+without stalls, against 9 cycles through the register file.
+
+10.3 Ordering
+-------------
+
+The following ordering rules hold within one warp. Across warps any order is
+allowed, except as barriers impose.
+
+* Writes to one vector or predicate register happen in program order.
+* An operand always holds the value of the youngest older write of its warp
+  to that register.
+* Instructions leave the collectors for the dispatch registers in program
+  order. A younger writer therefore reaches its pipe only after all older
+  readers have their operands, which covers write-after-read.
+* Loads and stores reach the LSU in program order.
+* Stores selected before a BAR or EXIT have been taken by the LSU before the
+  warp's arrival or finish is counted. A load of another warp selected after
+  the barrier releases therefore sees them.
+
+11. Register Map
+================
+
+11.1 Access Rules
+-----------------
+
+All registers are 32 bits wide at byte addresses aligned to 4. Reserved bits
+read as zero and ignore writes. Access types are RO (read only), RW (read and
+write) and WO (write only, reads as zero). Section 3.9 gives the error
+responses.
+
+11.2 Map
+--------
+
+The following table lists the registers. In variant A the counter block of
+scheduler 1 is not mapped. Addresses not listed are unmapped.
+
+===============  ===================  ======  ====================================
+Address          Name                 Access  Content
+===============  ===================  ======  ====================================
+0x000            ``ID``               RO      Block identification
+0x004            ``CONFIG``           RO      Variant sizes
+0x008            ``CTRL``             RW      Issue, interrupt and counter control
+0x00C            ``STATUS``           RO      Busy and fault queue state
+0x010            ``WARP_OCCUPIED``    RO      Occupied slots
+0x014            ``WARP_ACTIVE``      RO      Active pool members
+0x018            ``WARP_BARRIER``     RO      Warps at a barrier
+0x01C            ``WARP_HALTED``      RO      Warps draining
+0x020            ``FAULT_INFO``       RO      Head record
+0x024            ``FAULT_PC``         RO      Head record PC
+0x028            ``FAULT_MASK``       RO      Head record mask
+0x02C            ``FAULT_POP``        WO      Pop the head record
+0x100 to 0x157   ``CNT0_*``           RO      Counters of scheduler 0
+0x180 to 0x1D7   ``CNT1_*``           RO      Counters of scheduler 1 (variant B)
+===============  ===================  ======  ====================================
+
+11.3 ID (0x000)
+---------------
+
+The following table gives the fields of ``ID``.
+
+=======  ========  ======  ============  ======================================
+Bits     Field     Access  Reset         Description
+=======  ========  ======  ============  ======================================
+[31:0]   ``ID``    RO      0x4D575301    ASCII ``MWS`` and version 1.
+=======  ========  ======  ============  ======================================
+
+11.4 CONFIG (0x004)
+-------------------
+
+The following table gives the fields of ``CONFIG``. The value is 0x00420441 in
+variant A and 0x00420882 in variant B.
+
+=========  ===============  ======  =============  ===================================
+Bits       Field            Access  Reset (A, B)   Description
+=========  ===============  ======  =============  ===================================
+[1:0]      ``SCHEDULERS``   RO      1, 2           Schedulers.
+[7:4]      ``BANKS``        RO      4, 8           Register file banks.
+[11:8]     ``COLLECTORS``   RO      4, 8           Operand collectors.
+[17:12]    ``WARPS``        RO      32, 32         Warp slots.
+[22:18]    ``LANES``        RO      16, 16         Lanes per warp.
+=========  ===============  ======  =============  ===================================
+
+11.5 CTRL (0x008)
+-----------------
+
+The following table gives the fields of ``CTRL``.
+
+=======  ===============  ======  =====  ============================================
+Bits     Field            Access  Reset  Description
+=======  ===============  ======  =====  ============================================
+[0]      ``ISSUE_EN``     RW      1      0 stops selection. Instructions already
+                                         selected complete, and launches, fetches
+                                         and fault pushes go on.
+[1]      ``IRQ_EN``       RW      0      Enables ``irq``.
+[2]      ``CNT_FREEZE``   RW      0      1 holds all counters.
+[3]      ``CNT_CLEAR``    RW      0      Writing 1 clears all counters. Reads 0.
+=======  ===============  ======  =====  ============================================
+
+A write takes effect from the next cycle. ``CNT_CLEAR`` is the only bit the
+hardware changes, and it is never seen as 1.
+
+11.6 STATUS (0x00C)
+-------------------
+
+The following table gives the fields of ``STATUS``.
+
+=======  ===============  ======  =====  ============================================
+Bits     Field            Access  Reset  Description
+=======  ===============  ======  =====  ============================================
+[0]      ``BUSY``         RO      0      At least one slot is occupied.
+[1]      ``NOT_EMPTY``    RO      0      The fault queue holds a record.
+[2]      ``FULL``         RO      0      The fault queue holds 8 records.
+[7:4]    ``COUNT``        RO      0      Records in the fault queue, 0 to 8.
+=======  ===============  ======  =====  ============================================
+
+11.7 WARP_OCCUPIED (0x010)
+--------------------------
+
+The following table gives the fields of ``WARP_OCCUPIED``.
+
+=======  ===============  ======  =====  ============================================
+Bits     Field            Access  Reset  Description
+=======  ===============  ======  =====  ============================================
+[31:0]   ``OCCUPIED``     RO      0      Bit *w* set while slot *w* holds a warp
+                                         that is live, draining or holding a
+                                         record.
+=======  ===============  ======  =====  ============================================
+
+11.8 WARP_ACTIVE (0x014)
+------------------------
+
+The following table gives the fields of ``WARP_ACTIVE``.
+
+=======  ===============  ======  =====  ============================================
+Bits     Field            Access  Reset  Description
+=======  ===============  ======  =====  ============================================
+[31:0]   ``ACTIVE``       RO      0      Bit *w* set while warp *w* holds an active
+                                         pool slot.
+=======  ===============  ======  =====  ============================================
+
+11.9 WARP_BARRIER (0x018)
+-------------------------
+
+The following table gives the fields of ``WARP_BARRIER``.
+
+=======  ===============  ======  =====  ============================================
+Bits     Field            Access  Reset  Description
+=======  ===============  ======  =====  ============================================
+[31:0]   ``BARRIER``      RO      0      Bit *w* set from the cycle after warp *w*'s
+                                         BAR takes effect until its release.
+=======  ===============  ======  =====  ============================================
+
+11.10 WARP_HALTED (0x01C)
+-------------------------
+
+The following table gives the fields of ``WARP_HALTED``.
+
+=======  ===============  ======  =====  ============================================
+Bits     Field            Access  Reset  Description
+=======  ===============  ======  =====  ============================================
+[31:0]   ``HALTED``       RO      0      Bit *w* set while warp *w* has exited or
+                                         halted and has not freed its slot.
+=======  ===============  ======  =====  ============================================
+
+11.11 FAULT_INFO (0x020)
+------------------------
+
+The following table gives the fields of ``FAULT_INFO``. The register reads as
+zero when the queue is empty.
+
+=========  ===========  ======  =====  ============================================
+Bits       Field        Access  Reset  Description
+=========  ===========  ======  =====  ============================================
+[31]       ``VALID``    RO      0      The queue holds a record.
+[30]       ``MORE``     RO      0      A later error of the same warp occurred.
+[26:24]    ``CODE``     RO      0      Fault code (section 8.1).
+[18:16]    ``WG``       RO      0      Workgroup.
+[12:8]     ``WARP``     RO      0      Warp slot.
+=========  ===========  ======  =====  ============================================
+
+11.12 FAULT_PC (0x024)
+----------------------
+
+The following table gives the fields of ``FAULT_PC``. The register reads as
+zero when the queue is empty.
+
+=======  ===========  ======  =====  ============================================
+Bits     Field        Access  Reset  Description
+=======  ===========  ======  =====  ============================================
+[23:0]   ``PC``       RO      0      PC of the head record.
+=======  ===========  ======  =====  ============================================
+
+11.13 FAULT_MASK (0x028)
+------------------------
+
+The following table gives the fields of ``FAULT_MASK``. The register reads as
+zero when the queue is empty.
+
+=======  ===========  ======  =====  ============================================
+Bits     Field        Access  Reset  Description
+=======  ===========  ======  =====  ============================================
+[15:0]   ``MASK``     RO      0      Mask of the head record.
+=======  ===========  ======  =====  ============================================
+
+11.14 FAULT_POP (0x02C)
+-----------------------
+
+The following table gives the fields of ``FAULT_POP``.
+
+=======  ===========  ======  =====  ============================================
+Bits     Field        Access  Reset  Description
+=======  ===========  ======  =====  ============================================
+[31:0]   ``POP``      WO      0      Any write removes the head record. A write
+                                     to an empty queue has no effect.
+=======  ===========  ======  =====  ============================================
+
+11.15 Counters (0x100 and 0x180)
+--------------------------------
+
+Counter *k* of scheduler *s* is read as two words at
+``0x100 + s * 0x80 + k * 8`` (``LO``) and 4 bytes above it (``HI``). Section
+12 lists the counters and their indices. The following table gives the fields
+of the two words.
+
+==========  ============  ======  =====  ===========================================
+Word, bits  Field         Access  Reset  Description
+==========  ============  ======  =====  ===========================================
+LO [31:0]   ``COUNT_LO``  RO      0      Bits [31:0] of the counter. The read also
+                                         copies bits [47:32] into the hold
+                                         register of this counter.
+HI [15:0]   ``COUNT_HI``  RO      0      The hold register of this counter, bits
+                                         [47:32] as they were at its last ``LO``
+                                         read.
+==========  ============  ======  =====  ===========================================
+
+Software reads ``LO`` then ``HI`` of one counter to get a consistent 48-bit
+value. Each counter has its own hold register, so reads of other counters in
+between do no harm. Hold registers are cleared by reset only.
+
+12. Counters
+============
+
+12.1 Counter List
+-----------------
+
+Each scheduler has the counters below. They are 48 bits wide, wrap, and count
+only while ``CTRL.CNT_FREEZE`` is 0. The following table gives their indices
+and definitions.
+
+=====  ======================  ================================================
+Index  Name                    Counts
+=====  ======================  ================================================
+0      ``CYCLES``              Cycles.
+1      ``ISSUED``              Instructions selected that were neither elided
+                               nor faulting, including NOP and control
+                               instructions that take effect.
+2      ``ELIDED``              Elided instructions.
+3      ``ALU_BUSY``            Cycles with a transfer on the scheduler's ALU
+                               port.
+4      ``STALL_NO_WARP``       Stall cycles, cause "no warp" (section 12.2).
+5      ``STALL_EMPTY``         Stall cycles, cause "empty".
+6      ``STALL_SHORT``         Stall cycles, cause "short dependency".
+7      ``STALL_LONG``          Stall cycles, cause "long dependency".
+8      ``STALL_BARRIER``       Stall cycles, cause "barrier".
+9      ``STALL_COLLECTOR``     Stall cycles, cause "collector".
+10     ``STALL_BANK``          Stall cycles, cause "bank conflict".
+=====  ======================  ================================================
+
+12.2 Stall Causes
+-----------------
+
+A stall cycle of a scheduler is a cycle in which it selects nothing and takes
+no fault. In each stall cycle exactly one stall counter counts, the first of
+the following that applies. When ``CTRL.ISSUE_EN`` is 0, ``STALL_NO_WARP``
+counts whatever else applies.
+
+============================  ====================================================
+Counter                       Condition
+============================  ====================================================
+``STALL_BANK``                Some active warp is ready in every respect except
+                              for a free collector, and some collector of this
+                              scheduler that is occupied now had a read request
+                              denied during its current occupancy because
+                              another collector was granted the bank.
+``STALL_COLLECTOR``           Some active warp is dependency-ready but lacks a
+                              collector, an SFU or LSU quota place or a load
+                              tag.
+``STALL_SHORT``               Some active warp with a valid head waits on a
+                              pending ALU or compare result, or on an older SFU
+                              or LSU instruction of its own still in a
+                              collector.
+``STALL_LONG``                Some active warp waits on a pending load or SFU
+                              result, or a warp leaves the active pool in this
+                              cycle because of one.
+``STALL_BARRIER``             Some live warp of the scheduler waits at a barrier.
+``STALL_EMPTY``               Some active warp has an empty instruction buffer or
+                              waits for a control outcome.
+``STALL_NO_WARP``             None of the above, including the case of no active
+                              warp.
+============================  ====================================================
+
+A cycle with a fault at selection counts in no counter except ``CYCLES`` and
+``ALU_BUSY``. Apart from such cycles, ``CYCLES`` equals ``ISSUED`` plus
+``ELIDED`` plus the seven stall counters.
+
+13. Collisions
+==============
+
+The following table gives the outcome wherever two events meet on one address,
+register or resource in the same cycle.
+
+==========================================  ==========================================
+Meeting                                     Outcome
+==========================================  ==========================================
+Fault push and ``FAULT_POP`` write          The pop removes the head as it stood at
+                                            the start of the cycle. The push happens
+                                            only if the queue was not full at the
+                                            start of the cycle, so a pop never makes
+                                            room for a push in the same cycle. A pop
+                                            of an empty queue has no effect, and a
+                                            record pushed in that cycle stays.
+Several warps ready to push a record        One record enters per cycle, lowest warp
+                                            slot first.
+APB write to ``CTRL`` and the self-clear    The APB write wins. ``CNT_CLEAR`` is
+of ``CNT_CLEAR``                            never seen as 1.
+``CNT_CLEAR`` and a counter increment       Clear wins, so the counter reads 0 in the
+                                            next cycle.
+``CNT_CLEAR`` and ``CNT_FREEZE`` written    Counters are cleared and then held.
+together
+Counter ``LO`` read and an increment        The read and the hold register take the
+                                            value at the start of the cycle.
+Register read and a hardware update of      The read returns the state at the start
+any status or fault register                of the cycle.
+Launch and the drain of the same slot       A slot freed in cycle *t* is free from
+                                            cycle *t* + 1, so the launch in cycle *t*
+                                            takes another slot or waits.
+Launch and the completion of the same       Not allowed. The index may be reused from
+workgroup index                             the cycle after the completion transfer.
+Two launches in consecutive cycles          Each takes the slot given by section 7.1
+                                            with the occupancy left by the one
+                                            before, and ranks follow launch order.
+Several workgroups complete                 Lowest index offered first, one per
+                                            transfer. An offer stays until taken.
+Two or more results for one bank            One write per bank per cycle, oldest
+                                            arrival first. Results of different
+                                            registers may be written in any order.
+Two results for one register                Only in an accumulate chain. The older
+                                            arrives first and is written first.
+Bank read and write on one row              Does not happen, because a reader waits
+                                            for the pending bit. An assertion checks
+                                            it, and the RAM model returns the old
+                                            data.
+Write-back and four collector reads on      The write uses the write port and is not
+one bank                                    delayed. Reads are granted one per cycle,
+                                            oldest collector first.
+Two collectors allocated in one cycle       The scheduler favoured by a bit that
+(variant B)                                 alternates every cycle is older.
+Both schedulers offer to the SFU or LSU     The oldest complete collector moves into
+(variant B)                                 the shared dispatch register first.
+Both schedulers want the last load tag      The favoured scheduler takes it (section
+(variant B)                                 9.2).
+Barrier release and a fault of a waiting    That warp is finished and halted, not
+warp                                        released. The others are released.
+Arrival of one warp and finish of another   Both count in the same update, and the
+                                            barrier releases if the condition then
+                                            holds.
+Load error and exit of the same warp        The exit counts as finish, and the error
+                                            still makes a record.
+Load error of a warp that holds a record    ``more`` is set, nothing else changes.
+Two wakes in one cycle                      Both can be promoted in that cycle.
+Wake, barrier-release and launch            Promoted in the order of section 9.1.
+candidates for one free slot
+Taken branch and an outstanding fetch       The response is discarded when it
+                                            arrives, and a new fetch follows it.
+Push into an empty queue and ``IRQ_EN``     ``irq`` rises two cycles after the push
+set                                         cycle.
+==========================================  ==========================================
+
+14. Verification View
+=====================
+
+The core instantiates the trace interface ``mws_trace_if`` as ``trace``, with
+parameters ``NUM_SCHED`` and ``NUM_BANKS`` of the variant (1 and 4 in variant
+A, 2 and 8 in variant B). A testbench reads it hierarchically at
+``<top instance>.u_core.trace``, for example ``tb.dut.u_core.trace``,
+through its ``monitor`` modport. All signals are sampled at the rising edge of
+``clk`` and is meaningful only when ``rst_n`` is high.
+
+The following table gives the meaning of each signal. *[s]* is indexed by
+scheduler and *[b]* by bank.
+
+=========================  ===========  ===========================================
+Signal                     W            Meaning
+=========================  ===========  ===========================================
+``launch_fire``            1            A launch transferred in this cycle.
+``launch_warp``            5            The slot it took.
+``issue_valid[s]``         1            Scheduler *s* took an instruction from the
+                                        buffer of ``issue_warp[s]``, issued or
+                                        elided. A faulting instruction is not
+                                        shown here.
+``issue_warp[s]``          5            Warp of the instruction.
+``issue_pc[s]``            24           PC of the instruction.
+``issue_elided[s]``        1            The instruction was elided.
+``issue_mask[s]``          16           Its guard mask.
+``vwrite_valid[b]``        1            Bank *b* writes a vector register.
+``vwrite_warp[b]``         5            Warp of the register.
+``vwrite_reg[b]``          6            Register number.
+``vwrite_pc[b]``           24           PC of the producing instruction.
+``vwrite_mask[b]``         16           Lanes written.
+``vwrite_data[b]``         512          Value. Lanes outside the mask are don't
+                                        care.
+``pwrite_valid[s]``        1            A compare result of ALU port *s* merges
+                                        into a predicate register.
+``pwrite_warp[s]``         5            Warp of the predicate.
+``pwrite_reg[s]``          3            Predicate number.
+``pwrite_pc[s]``           24           PC of the compare.
+``pwrite_mask[s]``         16           Guard mask. Bit *i* of the predicate takes
+                                        ``pwrite_data[s][i]`` for each lane *i*
+                                        in it.
+``pwrite_data[s]``         16           Condition per lane.
+``fault_push``             1            A record enters the fault queue.
+``fault_rec``              52           The record, type ``fault_rec_t``
+                                        (warp, wg, code, more, pc, mask).
+``warp_active``            32           Bit *w*: warp *w* holds an active slot.
+``warp_ready``             32           Bit *w*: warp *w* is ready in every
+                                        respect in this cycle.
+=========================  ===========  ===========================================
+
+For each warp the register and predicate writes on this interface appear in
+program order per register. The testbench scoreboard checks them per warp
+against the reference model, with their values and masks, and checks the
+records on ``fault_push`` against the model's faults. Order across warps is
+free. Issue events give the instructions a warp ran after a load error
+(section 8.4).
+
+The following invariants are checked by bound assertions and can be checked by
+the testbench from this interface:
+
+* Every instruction in a warp's program path is selected exactly once, as
+  issued or elided, or is the faulting instruction of a precise fault.
+* No operand value differs from the youngest older write of its register.
+* The bounds of section 9.4.
+* At most one write per bank and one predicate merge per ALU port per cycle.
