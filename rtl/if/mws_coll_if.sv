@@ -9,10 +9,10 @@ interface mws_coll_if
     parameter int unsigned NUM_COLL = 4
 ) ();
 
-  logic [NUM_COLL-1:0]  free;
-  logic [NUM_COLL-1:0]  holds_sfu;
-  logic [NUM_COLL-1:0]  holds_lsu;
-  logic [NUM_COLL-1:0]  conflict;
+  logic [ NUM_COLL-1:0] free;
+  logic [ NUM_COLL-1:0] holds_sfu;
+  logic [ NUM_COLL-1:0] holds_lsu;
+  logic [ NUM_COLL-1:0] conflict;
   logic [NUM_WARPS-1:0] warp_busy;
   logic [NUM_WARPS-1:0] warp_long;
 

@@ -8,10 +8,10 @@ interface mws_launch_if
 ();
 
   logic                 start;
-  logic [WARP_W-1:0]    warp;
-  logic [PC_W-1:0]      pc;
+  logic [   WARP_W-1:0] warp;
+  logic [     PC_W-1:0] pc;
   logic [NUM_LANES-1:0] mask;
-  logic [WG_W-1:0]      wg;
+  logic [     WG_W-1:0] wg;
 
   modport source(output start, warp, pc, mask, wg);
   modport sink(input start, warp, pc, mask, wg);

@@ -10,15 +10,15 @@ interface mws_ldtag_if
 ) ();
 
   // Free tags offered to each scheduler, distinct in one cycle
-  logic [NUM_SCHED-1:0]                  avail;
-  logic [NUM_SCHED-1:0][LOAD_TAG_W-1:0]  tag;
+  logic [ NUM_SCHED-1:0]                 avail;
+  logic [ NUM_SCHED-1:0][LOAD_TAG_W-1:0] tag;
 
   // Response lookup and release
   logic [LOAD_TAG_W-1:0]                 lookup_tag;
-  logic [WARP_W-1:0]                     lookup_warp;
-  logic [VREG_W-1:0]                     lookup_dst;
-  logic [NUM_LANES-1:0]                  lookup_mask;
-  logic [PC_W-1:0]                       lookup_pc;
+  logic [    WARP_W-1:0]                 lookup_warp;
+  logic [    VREG_W-1:0]                 lookup_dst;
+  logic [ NUM_LANES-1:0]                 lookup_mask;
+  logic [      PC_W-1:0]                 lookup_pc;
   logic                                  release_valid;
   logic [LOAD_TAG_W-1:0]                 release_tag;
 

@@ -14,39 +14,39 @@ interface mws_trace_if
 );
 
   // Accepted launches and the slot each one took
-  logic                                    launch_fire;
-  logic [WARP_W-1:0]                       launch_warp;
+  logic                                      launch_fire;
+  logic       [   WARP_W-1:0]                launch_warp;
 
   // Instructions leaving the buffer, one per scheduler per cycle
-  logic [NUM_SCHED-1:0]                    issue_valid;
-  logic [NUM_SCHED-1:0][WARP_W-1:0]        issue_warp;
-  logic [NUM_SCHED-1:0][PC_W-1:0]          issue_pc;
-  logic [NUM_SCHED-1:0]                    issue_elided;
-  logic [NUM_SCHED-1:0][NUM_LANES-1:0]     issue_mask;
+  logic       [NUM_SCHED-1:0]                issue_valid;
+  logic       [NUM_SCHED-1:0][   WARP_W-1:0] issue_warp;
+  logic       [NUM_SCHED-1:0][     PC_W-1:0] issue_pc;
+  logic       [NUM_SCHED-1:0]                issue_elided;
+  logic       [NUM_SCHED-1:0][NUM_LANES-1:0] issue_mask;
 
   // Vector register writes, one per bank per cycle
-  logic [NUM_BANKS-1:0]                    vwrite_valid;
-  logic [NUM_BANKS-1:0][WARP_W-1:0]        vwrite_warp;
-  logic [NUM_BANKS-1:0][VREG_W-1:0]        vwrite_reg;
-  logic [NUM_BANKS-1:0][PC_W-1:0]          vwrite_pc;
-  logic [NUM_BANKS-1:0][NUM_LANES-1:0]     vwrite_mask;
-  logic [NUM_BANKS-1:0][VEC_W-1:0]         vwrite_data;
+  logic       [NUM_BANKS-1:0]                vwrite_valid;
+  logic       [NUM_BANKS-1:0][   WARP_W-1:0] vwrite_warp;
+  logic       [NUM_BANKS-1:0][   VREG_W-1:0] vwrite_reg;
+  logic       [NUM_BANKS-1:0][     PC_W-1:0] vwrite_pc;
+  logic       [NUM_BANKS-1:0][NUM_LANES-1:0] vwrite_mask;
+  logic       [NUM_BANKS-1:0][    VEC_W-1:0] vwrite_data;
 
   // Predicate merges, one per ALU port per cycle
-  logic [NUM_SCHED-1:0]                    pwrite_valid;
-  logic [NUM_SCHED-1:0][WARP_W-1:0]        pwrite_warp;
-  logic [NUM_SCHED-1:0][PREG_W-1:0]        pwrite_reg;
-  logic [NUM_SCHED-1:0][PC_W-1:0]          pwrite_pc;
-  logic [NUM_SCHED-1:0][NUM_LANES-1:0]     pwrite_mask;
-  logic [NUM_SCHED-1:0][NUM_LANES-1:0]     pwrite_data;
+  logic       [NUM_SCHED-1:0]                pwrite_valid;
+  logic       [NUM_SCHED-1:0][   WARP_W-1:0] pwrite_warp;
+  logic       [NUM_SCHED-1:0][   PREG_W-1:0] pwrite_reg;
+  logic       [NUM_SCHED-1:0][     PC_W-1:0] pwrite_pc;
+  logic       [NUM_SCHED-1:0][NUM_LANES-1:0] pwrite_mask;
+  logic       [NUM_SCHED-1:0][NUM_LANES-1:0] pwrite_data;
 
   // Fault records entering the queue
-  logic                                    fault_push;
-  fault_rec_t                              fault_rec;
+  logic                                      fault_push;
+  fault_rec_t                                fault_rec;
 
   // Pool view
-  logic [NUM_WARPS-1:0]                    warp_active;
-  logic [NUM_WARPS-1:0]                    warp_ready;
+  logic       [NUM_WARPS-1:0]                warp_active;
+  logic       [NUM_WARPS-1:0]                warp_ready;
 
   modport source(
       output launch_fire, launch_warp,
