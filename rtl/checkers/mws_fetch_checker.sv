@@ -1,0 +1,143 @@
+// =============================================================================
+// mws_fetch_checker.sv
+// Assertions for fetch and the instruction cache port
+// =============================================================================
+
+module mws_fetch_checker
+  import mws_pkg::*;
+#(
+    parameter int unsigned NUM_SCHED = 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Instruction cache
+    input logic              ic_req_valid,
+    input logic              ic_req_ready,
+    input logic [  PC_W-1:0] ic_req_addr,
+    input logic [WARP_W-1:0] ic_req_warp,
+    input logic              ic_rsp_valid,
+    input logic [WARP_W-1:0] ic_rsp_warp,
+
+    // Neighbours
+    input logic                             launch_start,
+    input logic [   WARP_W-1:0]             launch_warp,
+    input logic [NUM_SCHED-1:0]             issue_valid,
+    input logic [NUM_SCHED-1:0][WARP_W-1:0] issue_warp,
+    input logic [NUM_SCHED-1:0]             issue_taken,
+    input dec_t [NUM_SCHED-1:0]             issue_entry,
+    input logic [NUM_WARPS-1:0]             running,
+    input logic                             push_valid,
+    input logic [   WARP_W-1:0]             push_warp,
+
+    // Internal state
+    input logic [NUM_WARPS-1:0] pending,
+    input logic [NUM_WARPS-1:0] buffer_empty
+);
+
+  // ---------------------------------------------------------------------------
+  // Reference state
+  // ---------------------------------------------------------------------------
+  logic [NUM_WARPS-1:0] in_flight;
+  logic                 was_stalled;
+  logic [     PC_W-1:0] stalled_addr;
+  logic [   WARP_W-1:0] stalled_warp;
+  logic                 transfer;
+
+  assign transfer = ic_req_valid && ic_req_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight   <= '0;
+      was_stalled <= 1'b0;
+    end else begin
+      was_stalled  <= ic_req_valid && !ic_req_ready;
+      stalled_addr <= ic_req_addr;
+      stalled_warp <= ic_req_warp;
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        if (transfer && ic_req_warp == WARP_W'(w)) begin
+          in_flight[w] <= 1'b1;
+        end else if (ic_rsp_valid && ic_rsp_warp == WARP_W'(w)) begin
+          in_flight[w] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Request port
+  // ---------------------------------------------------------------------------
+  a_req_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !ic_req_valid);
+
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    was_stalled |-> ic_req_valid && ic_req_addr == stalled_addr && ic_req_warp == stalled_warp);
+
+  a_req_pair_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) ic_req_valid |-> !ic_req_addr[0]);
+
+  a_req_one_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) transfer |-> !in_flight[ic_req_warp]);
+
+  a_req_running_warp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ic_req_valid && !was_stalled |-> running[ic_req_warp]);
+
+  a_req_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) ic_req_valid |-> pending[ic_req_warp] == was_stalled);
+
+  // ---------------------------------------------------------------------------
+  // Response port
+  // ---------------------------------------------------------------------------
+  a_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) ic_rsp_valid |-> in_flight[ic_rsp_warp]);
+
+  a_rsp_push_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push_valid == (ic_rsp_valid && running[ic_rsp_warp]));
+
+  a_push_into_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> buffer_empty[push_warp]);
+
+  a_pending_covers_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) (in_flight & ~pending) == '0);
+
+  // ---------------------------------------------------------------------------
+  // Launch and redirect
+  // ---------------------------------------------------------------------------
+  a_launch_idle_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    launch_start |-> !pending[launch_warp] && !running[launch_warp]);
+
+  for (genvar s = 0; s < NUM_SCHED; s++) begin : g_sched
+    logic redirect;
+
+    assign redirect = issue_valid[s] && issue_taken[s] && issue_entry[s].ctrl == CTRL_BRA;
+
+    // The request logic never fetches for a warp whose branch is still
+    // undecided, so a taken branch cannot meet a fetch of its warp.
+    a_redirect_no_fetch :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      redirect |-> !pending[issue_warp[s]] && !(ic_rsp_valid && ic_rsp_warp == issue_warp[s]));
+
+    c_redirect_refetch :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      redirect ##1 ic_req_valid && ic_req_warp == $past(
+        issue_warp[s]
+    ));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Coverage
+  // ---------------------------------------------------------------------------
+  c_req_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) ic_req_valid && !ic_req_ready);
+
+  c_rsp_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) ic_rsp_valid && !running[ic_rsp_warp]);
+
+  c_rsp_next_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) transfer ##1 ic_rsp_valid);
+
+endmodule
