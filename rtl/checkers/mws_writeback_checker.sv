@@ -1,0 +1,199 @@
+// =============================================================================
+// mws_writeback_checker.sv
+// Assertions for result buffers and bank writes
+// =============================================================================
+
+module mws_writeback_checker
+  import mws_pkg::*;
+#(
+    parameter  int unsigned NUM_SCHED   = 1,
+    parameter  int unsigned NUM_BANKS   = 4,
+    localparam int unsigned BANK_W      = $clog2(NUM_BANKS),
+    localparam int unsigned SFU_BASE    = ALU_TAGS * NUM_SCHED,
+    localparam int unsigned LSU_BASE    = SFU_BASE + SFU_TAGS,
+    localparam int unsigned NUM_ENTRIES = LSU_BASE + LSU_RESULTS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Pipe results
+    input logic [ NUM_SCHED-1:0]                alu_rsp_valid,
+    input logic [ NUM_SCHED-1:0][ALU_TAG_W-1:0] alu_rsp_tag,
+    input logic                                 sfu_rsp_valid,
+    input logic                                 sfu_rsp_ready,
+    input logic [ SFU_TAG_W-1:0]                sfu_rsp_tag,
+    input logic [     VEC_W-1:0]                sfu_rsp_data,
+    input logic                                 lsu_rsp_valid,
+    input logic                                 lsu_rsp_ready,
+    input logic [LOAD_TAG_W-1:0]                lsu_rsp_tag,
+    input logic [     VEC_W-1:0]                lsu_rsp_data,
+    input logic                                 lsu_rsp_error,
+
+    // Buffer state
+    input logic [NUM_ENTRIES-1:0]                  waiting_q,
+    input logic [  NUM_SCHED-1:0][   ALU_TAGS-1:0] alu_reserved_q,
+    input logic [   SFU_TAGS-1:0]                  sfu_reserved_q,
+    input logic [NUM_ENTRIES-1:0]                  arrive,
+    input logic [NUM_ENTRIES-1:0]                  grant,
+    input logic [  NUM_BANKS-1:0][NUM_ENTRIES-1:0] bank_grant,
+    input logic [NUM_ENTRIES-1:0][     BANK_W-1:0] entry_bank,
+    input logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] older,
+
+    // Credits and outputs
+    input logic [NUM_SCHED-1:0]                credit_alu_alloc,
+    input logic [NUM_SCHED-1:0][ALU_TAG_W-1:0] credit_alu_free_tag,
+    input logic                                credit_sfu_alloc,
+    input logic [SFU_TAG_W-1:0]                credit_sfu_free_tag,
+    input logic [NUM_SCHED-1:0][ ALU_TAGS-1:0] fwd_ok,
+    input logic [NUM_BANKS-1:0]                wr_en,
+    input logic [  NUM_BANKS:0]                vclr_valid,
+    input logic                                lderr_valid
+);
+
+  // ---------------------------------------------------------------------------
+  // Reset and response ports
+  // ---------------------------------------------------------------------------
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !sfu_rsp_ready && !lsu_rsp_ready)
+  else $error("response ready during reset");
+
+  a_sfu_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sfu_rsp_valid && !sfu_rsp_ready |=> sfu_rsp_valid && $stable(
+      {sfu_rsp_tag, sfu_rsp_data}
+  ))
+  else $error("SFU dropped or changed a pending response");
+
+  a_lsu_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lsu_rsp_valid && !lsu_rsp_ready |=> lsu_rsp_valid &&
+      $stable(
+      {lsu_rsp_tag, lsu_rsp_data, lsu_rsp_error}
+  ))
+  else $error("LSU dropped or changed a pending response");
+
+  // The ALU has no ready, so every result must find its entry reserved and empty
+  for (genvar s = 0; s < NUM_SCHED; s++) begin : g_alu
+    a_alu_rsp_reserved :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alu_rsp_valid[s] |-> alu_reserved_q[s][alu_rsp_tag[s]] &&
+        !waiting_q[s*ALU_TAGS+32'(alu_rsp_tag[s])])
+    else $error("ALU port %0d result for tag %0d found no reserved entry", s, alu_rsp_tag[s]);
+
+    a_alu_alloc_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        credit_alu_alloc[s] |-> !alu_reserved_q[s][credit_alu_free_tag[s]])
+    else $error("ALU port %0d reserved a busy entry", s);
+
+    for (genvar e = 0; e < ALU_TAGS; e++) begin : g_entry
+      a_fwd_pending :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fwd_ok[s][e] |-> alu_reserved_q[s][e] && !waiting_q[s*ALU_TAGS+e])
+      else $error("forwarding offered from ALU entry %0d.%0d without pending data", s, e);
+    end
+  end
+
+  a_sfu_rsp_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sfu_rsp_valid |-> sfu_reserved_q[sfu_rsp_tag] && !waiting_q[SFU_BASE+32'(sfu_rsp_tag)])
+  else $error("SFU result for tag %0d found no reserved entry", sfu_rsp_tag);
+
+  a_sfu_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      credit_sfu_alloc |-> !sfu_reserved_q[credit_sfu_free_tag])
+  else $error("SFU reserved a busy entry");
+
+  a_lderr_release :
+  assert property (@(posedge clk) disable iff (!rst_n) vclr_valid[NUM_BANKS] == lderr_valid)
+  else $error("failed load without its pending release");
+
+  a_lderr_no_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lderr_valid |-> !(|arrive[LSU_BASE+:LSU_RESULTS]))
+  else $error("failed load took a result entry");
+
+  // ---------------------------------------------------------------------------
+  // Write arbitration
+  // ---------------------------------------------------------------------------
+  a_grant_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~waiting_q) == '0)
+  else $error("write granted to an empty entry");
+
+  a_sfu_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant[SFU_BASE+:SFU_TAGS]))
+  else $error("SFU buffer wrote more than one entry");
+
+  a_lsu_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant[LSU_BASE+:LSU_RESULTS]))
+  else $error("LSU buffer wrote more than one entry");
+
+  a_release_with_write :
+  assert property (@(posedge clk) disable iff (!rst_n) vclr_valid[NUM_BANKS-1:0] == wr_en)
+  else $error("bank write without its pending release");
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    a_bank_single :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_grant[b]))
+    else $error("bank %0d granted more than one entry", b);
+  end
+
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_age
+    for (genvar j = i + 1; j < NUM_ENTRIES; j++) begin : g_pair
+      a_age_order :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          waiting_q[i] && waiting_q[j] |-> older[i][j] != older[j][i])
+      else $error("entries %0d and %0d have no arrival order", i, j);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bounded write wait
+  // ---------------------------------------------------------------------------
+  // Every cycle an entry waits, an older entry is written: an ALU entry loses
+  // only to an older entry of its bank, an SFU or LSU entry also waits behind
+  // older entries of its own buffer, which may lose on other banks. The bound
+  // is taken in the first waiting cycle, when no younger entry can overtake.
+  localparam int unsigned COUNT_W = $clog2(NUM_ENTRIES + 1);
+
+  logic [NUM_ENTRIES-1:0]              fresh_q;
+  logic [NUM_ENTRIES-1:0][COUNT_W-1:0] ahead;
+  logic [NUM_ENTRIES-1:0][COUNT_W-1:0] bound_q;
+  logic [NUM_ENTRIES-1:0][COUNT_W-1:0] waited_q;
+  logic [NUM_ENTRIES-1:0][COUNT_W-1:0] bound;
+  logic [NUM_ENTRIES-1:0][COUNT_W-1:0] waited;
+
+  always_comb begin
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      ahead[i] = '0;
+      for (int j = 0; j < NUM_ENTRIES; j++) begin
+        if ((i != j) && waiting_q[j] && older[i][j] &&
+            ((i >= SFU_BASE) || (entry_bank[j] == entry_bank[i]))) begin
+          ahead[i] = ahead[i] + 1'b1;
+        end
+      end
+      bound[i]  = fresh_q[i] ? ahead[i] : bound_q[i];
+      waited[i] = fresh_q[i] ? '0 : waited_q[i];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fresh_q  <= '0;
+      bound_q  <= '0;
+      waited_q <= '0;
+    end else begin
+      fresh_q <= arrive;
+      bound_q <= bound;
+      for (int i = 0; i < NUM_ENTRIES; i++) begin
+        waited_q[i] <= waited[i] + COUNT_W'(waiting_q[i] && !grant[i]);
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_wait
+    a_write_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) waiting_q[i] |-> waited[i] <= bound[i])
+    else $error("entry %0d waited %0d cycles with %0d older entries ahead", i, waited[i], bound[i]);
+  end
+
+endmodule
