@@ -1,0 +1,16 @@
+// =============================================================================
+// tb.vlt
+// Lint waivers for the testbench
+// =============================================================================
+
+`verilator_config
+
+// Testbench processes update their own bookkeeping with blocking assignments
+// and drive the block with non-blocking ones.
+lint_off -rule BLKSEQ -file "*dv/tb/*"
+
+// The top module is named tb to match the simulator command line.
+lint_off -rule DECLFILENAME -file "*dv/tb/tb_top.sv" -match "*MODULE name: 'tb'*"
+
+// The random source class lives in the testbench package.
+lint_off -rule DECLFILENAME -file "*dv/tb/mws_tb_pkg.sv" -match "*CLASS name: 'mws_tb_rng'*"

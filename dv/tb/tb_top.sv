@@ -1,0 +1,1272 @@
+// =============================================================================
+// tb_top.sv
+// Top-level testbench for both variants
+// =============================================================================
+
+module tb
+  import mws_pkg::*;
+  import mws_tb_pkg::*;
+  import mws_dpi_pkg::*;
+#(
+    parameter int VARIANT = 0
+);
+
+  timeunit 1ns / 1ps;
+
+  // ---------------------------------------------------------------------------
+  // Sizes and constants
+  // ---------------------------------------------------------------------------
+  localparam int unsigned NUM_SCHED = (VARIANT != 0) ? 2 : 1;
+  localparam int unsigned NUM_ALU = NUM_SCHED;
+  localparam int unsigned NUM_BANKS = (VARIANT != 0) ? 8 : 4;
+  localparam int unsigned NUM_COLLECTORS = NUM_SCHED * COLL_PER_SCHED;
+
+  localparam realtime CLOCK_PERIOD = 3.0ns;
+  localparam int unsigned RESET_CYCLES = 8;
+  localparam int unsigned DRAIN_CYCLES = 32;
+
+  // CTRL.ISSUE_EN clear stops issue from the second edge after its write
+  localparam int unsigned ISSUE_STOP_LATENCY = 1;
+
+  localparam apb_data_t CTRL_RUN = (1 << CTRL_ISSUE_EN) | (1 << CTRL_IRQ_EN);
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and cycle count
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+  logic rst_n_previous;
+  int   cycle;
+
+  initial begin
+    clk   = 1'b0;
+    rst_n = 1'b0;
+    cycle = 0;
+    forever #(CLOCK_PERIOD / 2) clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle          <= cycle + 1;
+    rst_n_previous <= rst_n;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Block ports
+  // ---------------------------------------------------------------------------
+  logic                                   launch_valid;
+  logic                                   launch_ready;
+  logic [        WG_W-1:0]                launch_wg;
+  logic [   WG_SIZE_W-1:0]                launch_wg_size;
+  logic [        PC_W-1:0]                launch_pc;
+  logic [   NUM_LANES-1:0]                launch_mask;
+
+  logic                                   done_valid;
+  logic                                   done_ready;
+  logic [        WG_W-1:0]                done_wg;
+  logic                                   done_fault;
+
+  logic                                   ic_req_valid;
+  logic                                   ic_req_ready;
+  logic [        PC_W-1:0]                ic_req_addr;
+  logic [      WARP_W-1:0]                ic_req_warp;
+  logic                                   ic_rsp_valid;
+  logic [      WARP_W-1:0]                ic_rsp_warp;
+  logic [   IC_DATA_W-1:0]                ic_rsp_data;
+  logic                                   ic_rsp_error;
+
+  logic [     NUM_ALU-1:0]                alu_req_valid;
+  logic [     NUM_ALU-1:0]                alu_req_ready;
+  logic [     NUM_ALU-1:0][ALU_TAG_W-1:0] alu_req_tag;
+  logic [     NUM_ALU-1:0][          7:0] alu_req_op;
+  logic [     NUM_ALU-1:0][   WARP_W-1:0] alu_req_warp;
+  logic [     NUM_ALU-1:0][     WG_W-1:0] alu_req_wg;
+  logic [     NUM_ALU-1:0][   RANK_W-1:0] alu_req_rank;
+  logic [     NUM_ALU-1:0][     PC_W-1:0] alu_req_pc;
+  logic [     NUM_ALU-1:0][NUM_LANES-1:0] alu_req_mask;
+  logic [     NUM_ALU-1:0][    IMM_W-1:0] alu_req_imm;
+  logic [     NUM_ALU-1:0][    VEC_W-1:0] alu_req_a;
+  logic [     NUM_ALU-1:0][    VEC_W-1:0] alu_req_b;
+  logic [     NUM_ALU-1:0][    VEC_W-1:0] alu_req_c;
+  logic [     NUM_ALU-1:0]                alu_rsp_valid;
+  logic [     NUM_ALU-1:0][ALU_TAG_W-1:0] alu_rsp_tag;
+  logic [     NUM_ALU-1:0][    VEC_W-1:0] alu_rsp_data;
+
+  logic                                   sfu_req_valid;
+  logic                                   sfu_req_ready;
+  logic [   SFU_TAG_W-1:0]                sfu_req_tag;
+  logic [             7:0]                sfu_req_op;
+  logic [      WARP_W-1:0]                sfu_req_warp;
+  logic [        PC_W-1:0]                sfu_req_pc;
+  logic [   NUM_LANES-1:0]                sfu_req_mask;
+  logic [       VEC_W-1:0]                sfu_req_a;
+  logic                                   sfu_rsp_valid;
+  logic                                   sfu_rsp_ready;
+  logic [   SFU_TAG_W-1:0]                sfu_rsp_tag;
+  logic [       VEC_W-1:0]                sfu_rsp_data;
+
+  logic                                   lsu_req_valid;
+  logic                                   lsu_req_ready;
+  logic                                   lsu_req_store;
+  logic [  LOAD_TAG_W-1:0]                lsu_req_tag;
+  logic [      WARP_W-1:0]                lsu_req_warp;
+  logic [        PC_W-1:0]                lsu_req_pc;
+  logic [   NUM_LANES-1:0]                lsu_req_mask;
+  logic [       IMM_W-1:0]                lsu_req_imm;
+  logic [       VEC_W-1:0]                lsu_req_addr;
+  logic [       VEC_W-1:0]                lsu_req_data;
+  logic                                   lsu_rsp_valid;
+  logic                                   lsu_rsp_ready;
+  logic [  LOAD_TAG_W-1:0]                lsu_rsp_tag;
+  logic [       VEC_W-1:0]                lsu_rsp_data;
+  logic                                   lsu_rsp_error;
+
+  logic                                   apb_psel;
+  logic                                   apb_penable;
+  logic                                   apb_pwrite;
+  logic [  APB_ADDR_W-1:0]                apb_paddr;
+  logic [  APB_DATA_W-1:0]                apb_pwdata;
+  logic [APB_DATA_W/8-1:0]                apb_pstrb;
+  logic [             2:0]                apb_pprot;
+  logic [  APB_DATA_W-1:0]                apb_prdata;
+  logic                                   apb_pready;
+  logic                                   apb_pslverr;
+
+  logic                                   irq;
+
+  // ---------------------------------------------------------------------------
+  // Block under test
+  // ---------------------------------------------------------------------------
+  // Both branches carry one label, so the trace is reached by one path.
+  if (VARIANT != 0) begin : g_dut
+    mws_top_b u_dut (.*);
+  end else begin : g_dut
+    mws_top_a u_dut (.*);
+  end
+
+  mws_trace_if #(
+      .NUM_SCHED(NUM_SCHED),
+      .NUM_BANKS(NUM_BANKS)
+  ) trace (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  assign trace.launch_fire  = g_dut.u_dut.u_core.trace.launch_fire;
+  assign trace.launch_warp  = g_dut.u_dut.u_core.trace.launch_warp;
+  assign trace.issue_valid  = g_dut.u_dut.u_core.trace.issue_valid;
+  assign trace.issue_warp   = g_dut.u_dut.u_core.trace.issue_warp;
+  assign trace.issue_pc     = g_dut.u_dut.u_core.trace.issue_pc;
+  assign trace.issue_elided = g_dut.u_dut.u_core.trace.issue_elided;
+  assign trace.issue_mask   = g_dut.u_dut.u_core.trace.issue_mask;
+  assign trace.vwrite_valid = g_dut.u_dut.u_core.trace.vwrite_valid;
+  assign trace.vwrite_warp  = g_dut.u_dut.u_core.trace.vwrite_warp;
+  assign trace.vwrite_reg   = g_dut.u_dut.u_core.trace.vwrite_reg;
+  assign trace.vwrite_pc    = g_dut.u_dut.u_core.trace.vwrite_pc;
+  assign trace.vwrite_mask  = g_dut.u_dut.u_core.trace.vwrite_mask;
+  assign trace.vwrite_data  = g_dut.u_dut.u_core.trace.vwrite_data;
+  assign trace.pwrite_valid = g_dut.u_dut.u_core.trace.pwrite_valid;
+  assign trace.pwrite_warp  = g_dut.u_dut.u_core.trace.pwrite_warp;
+  assign trace.pwrite_reg   = g_dut.u_dut.u_core.trace.pwrite_reg;
+  assign trace.pwrite_pc    = g_dut.u_dut.u_core.trace.pwrite_pc;
+  assign trace.pwrite_mask  = g_dut.u_dut.u_core.trace.pwrite_mask;
+  assign trace.pwrite_data  = g_dut.u_dut.u_core.trace.pwrite_data;
+  assign trace.fault_push   = g_dut.u_dut.u_core.trace.fault_push;
+  assign trace.fault_rec    = g_dut.u_dut.u_core.trace.fault_rec;
+  assign trace.warp_active  = g_dut.u_dut.u_core.trace.warp_active;
+  assign trace.warp_ready   = g_dut.u_dut.u_core.trace.warp_ready;
+
+  // ---------------------------------------------------------------------------
+  // Test state
+  // ---------------------------------------------------------------------------
+  string       test_name;
+  string       program_name;
+  int          seed;
+  int          tb_errors;
+  bit          ending;
+
+  logic        launch_enable;
+  logic        check_enable;
+  logic        fault_enable;
+  logic        irq_enable;
+  logic        issue_enable;
+  logic        issue_blocked;
+  logic        watch;
+  logic        window_open;
+  logic        target_window;
+  bit          polling;
+  bit          background;
+  bit          background_running;
+  int unsigned resident;
+  int          program_start;
+
+  // Knobs
+  int          max_cycles;
+  int          idle_limit;
+  int          launch_gap;
+  int          done_ready_pct;
+  int          ic_ready_pct;
+  int          ic_latency_min;
+  int          ic_latency_max;
+  logic        ic_reorder;
+  int          alu_ready_pct;
+  int          sfu_ready_pct;
+  int          lsu_ready_pct;
+  int          lsu_latency_min;
+  int          lsu_latency_max;
+  int          fault_pop_start;
+  int          reset_cycle;
+  int          target_ipc_pct;
+  int          target_alu_busy_pct;
+  int          max_bank_stall_pct;
+  int          target_min_warps;
+  int          apb_test;
+
+  mws_tb_rng   rng;
+  mws_tb_rng   background_rng;
+
+  // Launch PC of each slot, for records of warps that never ran
+  int unsigned slot_pc             [NUM_WARPS];
+
+  always @(posedge clk) begin
+    if (rst_n && trace.launch_fire) slot_pc[trace.launch_warp] <= int'(launch_pc);
+  end
+
+  initial begin
+    tb_errors          = 0;
+    ending             = 1'b0;
+    launch_enable      = 1'b0;
+    check_enable       = 1'b0;
+    fault_enable       = 1'b0;
+    irq_enable         = 1'b0;
+    issue_enable       = 1'b1;
+    issue_blocked      = 1'b0;
+    watch              = 1'b0;
+    window_open        = 1'b0;
+    polling            = 1'b0;
+    background         = 1'b0;
+    background_running = 1'b0;
+    resident           = 0;
+    program_start      = 0;
+    rng                = new(32'h7B7B);
+    background_rng     = new(32'hA9B0);
+  end
+
+  function automatic void tb_fail(string message);
+    tb_errors++;
+    $display("ERROR tb: %s at cycle %0d", message, cycle);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Environment
+  // ---------------------------------------------------------------------------
+  mws_tb_apb_bus apb (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  assign apb_psel    = apb.psel;
+  assign apb_penable = apb.penable;
+  assign apb_pwrite  = apb.pwrite;
+  assign apb_paddr   = apb.paddr;
+  assign apb_pwdata  = apb.pwdata;
+  assign apb_pstrb   = apb.pstrb;
+  assign apb_pprot   = apb.pprot;
+  assign apb.prdata  = apb_prdata;
+  assign apb.pready  = apb_pready;
+  assign apb.pslverr = apb_pslverr;
+
+  int   launch_index;
+  logic launches_finished;
+  int   groups;
+
+  mws_tb_dispatcher u_dispatcher (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enable        (launch_enable),
+      .launch_gap    (launch_gap),
+      .launch_valid  (launch_valid),
+      .launch_ready  (launch_ready),
+      .launch_wg     (launch_wg),
+      .launch_wg_size(launch_wg_size),
+      .launch_pc     (launch_pc),
+      .launch_mask   (launch_mask),
+      .done_valid    (done_valid),
+      .done_ready    (done_ready),
+      .done_wg       (done_wg),
+      .launch_index  (launch_index),
+      .finished      (launches_finished),
+      .groups        (groups)
+  );
+
+  mws_tb_done_sink u_done_sink (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .seed      (seed),
+      .ready_pct (done_ready_pct),
+      .done_ready(done_ready)
+  );
+
+  mws_tb_icache u_icache (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .seed        (seed),
+      .ready_pct   (ic_ready_pct),
+      .latency_min (ic_latency_min),
+      .latency_max (ic_latency_max),
+      .reorder     (ic_reorder),
+      .ic_req_valid(ic_req_valid),
+      .ic_req_ready(ic_req_ready),
+      .ic_req_addr (ic_req_addr),
+      .ic_req_warp (ic_req_warp),
+      .ic_rsp_valid(ic_rsp_valid),
+      .ic_rsp_warp (ic_rsp_warp),
+      .ic_rsp_data (ic_rsp_data),
+      .ic_rsp_error(ic_rsp_error)
+  );
+
+  for (genvar port = 0; port < NUM_ALU; port++) begin : g_alu
+    mws_tb_alu #(
+        .SALT(32'hA100 + port)
+    ) u_alu (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .seed         (seed),
+        .ready_pct    (alu_ready_pct),
+        .alu_req_valid(alu_req_valid[port]),
+        .alu_req_ready(alu_req_ready[port]),
+        .alu_req_tag  (alu_req_tag[port]),
+        .alu_req_op   (alu_req_op[port]),
+        .alu_req_warp (alu_req_warp[port]),
+        .alu_req_wg   (alu_req_wg[port]),
+        .alu_req_rank (alu_req_rank[port]),
+        .alu_req_imm  (alu_req_imm[port]),
+        .alu_req_a    (alu_req_a[port]),
+        .alu_req_b    (alu_req_b[port]),
+        .alu_req_c    (alu_req_c[port]),
+        .alu_rsp_valid(alu_rsp_valid[port]),
+        .alu_rsp_tag  (alu_rsp_tag[port]),
+        .alu_rsp_data (alu_rsp_data[port])
+    );
+  end
+
+  mws_tb_sfu u_sfu (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .seed         (seed),
+      .ready_pct    (sfu_ready_pct),
+      .sfu_req_valid(sfu_req_valid),
+      .sfu_req_ready(sfu_req_ready),
+      .sfu_req_tag  (sfu_req_tag),
+      .sfu_req_op   (sfu_req_op),
+      .sfu_req_a    (sfu_req_a),
+      .sfu_rsp_valid(sfu_rsp_valid),
+      .sfu_rsp_ready(sfu_rsp_ready),
+      .sfu_rsp_tag  (sfu_rsp_tag),
+      .sfu_rsp_data (sfu_rsp_data)
+  );
+
+  mws_tb_lsu u_lsu (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .seed         (seed),
+      .ready_pct    (lsu_ready_pct),
+      .latency_min  (lsu_latency_min),
+      .latency_max  (lsu_latency_max),
+      .lsu_req_valid(lsu_req_valid),
+      .lsu_req_ready(lsu_req_ready),
+      .lsu_req_store(lsu_req_store),
+      .lsu_req_tag  (lsu_req_tag),
+      .lsu_req_mask (lsu_req_mask),
+      .lsu_req_imm  (lsu_req_imm),
+      .lsu_req_addr (lsu_req_addr),
+      .lsu_req_data (lsu_req_data),
+      .lsu_rsp_valid(lsu_rsp_valid),
+      .lsu_rsp_ready(lsu_rsp_ready),
+      .lsu_rsp_tag  (lsu_rsp_tag),
+      .lsu_rsp_data (lsu_rsp_data),
+      .lsu_rsp_error(lsu_rsp_error)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Monitors and checkers
+  // ---------------------------------------------------------------------------
+  int     trace_errors;
+  longint trace_events;
+  int     port_errors;
+  int     completions;
+  int     last_done_wg;
+  logic   last_done_fault;
+  int     protocol_errors;
+  int     invariant_errors;
+  logic   watchdog_expired;
+  int     fault_errors;
+  int     faults_pending;
+  logic   faults_active;
+  logic   faults_idle;
+
+  mws_tb_trace_monitor #(
+      .NUM_SCHED(NUM_SCHED),
+      .NUM_BANKS(NUM_BANKS)
+  ) u_trace_monitor (
+      .trace       (trace),
+      .cycle       (cycle),
+      .check_enable(check_enable),
+      .launch_index(launch_index),
+      .errors      (trace_errors),
+      .events      (trace_events)
+  );
+
+  mws_tb_port_monitor #(
+      .NUM_ALU(NUM_ALU)
+  ) u_port_monitor (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cycle          (cycle),
+      .check_enable   (check_enable),
+      .alu_req_valid  (alu_req_valid),
+      .alu_req_ready  (alu_req_ready),
+      .alu_req_op     (alu_req_op),
+      .alu_req_warp   (alu_req_warp),
+      .alu_req_pc     (alu_req_pc),
+      .alu_req_mask   (alu_req_mask),
+      .alu_req_imm    (alu_req_imm),
+      .alu_req_a      (alu_req_a),
+      .alu_req_b      (alu_req_b),
+      .alu_req_c      (alu_req_c),
+      .sfu_req_valid  (sfu_req_valid),
+      .sfu_req_ready  (sfu_req_ready),
+      .sfu_req_op     (sfu_req_op),
+      .sfu_req_warp   (sfu_req_warp),
+      .sfu_req_pc     (sfu_req_pc),
+      .sfu_req_mask   (sfu_req_mask),
+      .sfu_req_a      (sfu_req_a),
+      .lsu_req_valid  (lsu_req_valid),
+      .lsu_req_ready  (lsu_req_ready),
+      .lsu_req_store  (lsu_req_store),
+      .lsu_req_warp   (lsu_req_warp),
+      .lsu_req_pc     (lsu_req_pc),
+      .lsu_req_mask   (lsu_req_mask),
+      .lsu_req_imm    (lsu_req_imm),
+      .lsu_req_addr   (lsu_req_addr),
+      .lsu_req_data   (lsu_req_data),
+      .done_valid     (done_valid),
+      .done_ready     (done_ready),
+      .done_wg        (done_wg),
+      .done_fault     (done_fault),
+      .errors         (port_errors),
+      .completions    (completions),
+      .last_done_wg   (last_done_wg),
+      .last_done_fault(last_done_fault)
+  );
+
+  mws_tb_protocol_check #(
+      .NUM_ALU(NUM_ALU)
+  ) u_protocol_check (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .launch_ready (launch_ready),
+      .done_valid   (done_valid),
+      .done_ready   (done_ready),
+      .done_wg      (done_wg),
+      .done_fault   (done_fault),
+      .ic_req_valid (ic_req_valid),
+      .ic_req_ready (ic_req_ready),
+      .ic_req_addr  (ic_req_addr),
+      .ic_req_warp  (ic_req_warp),
+      .ic_rsp_valid (ic_rsp_valid),
+      .ic_rsp_warp  (ic_rsp_warp),
+      .alu_req_valid(alu_req_valid),
+      .alu_req_ready(alu_req_ready),
+      .alu_req_tag  (alu_req_tag),
+      .alu_req_op   (alu_req_op),
+      .alu_req_warp (alu_req_warp),
+      .alu_req_wg   (alu_req_wg),
+      .alu_req_rank (alu_req_rank),
+      .alu_req_pc   (alu_req_pc),
+      .alu_req_mask (alu_req_mask),
+      .alu_req_imm  (alu_req_imm),
+      .alu_req_a    (alu_req_a),
+      .alu_req_b    (alu_req_b),
+      .alu_req_c    (alu_req_c),
+      .alu_rsp_valid(alu_rsp_valid),
+      .alu_rsp_tag  (alu_rsp_tag),
+      .sfu_req_valid(sfu_req_valid),
+      .sfu_req_ready(sfu_req_ready),
+      .sfu_req_tag  (sfu_req_tag),
+      .sfu_req_op   (sfu_req_op),
+      .sfu_req_warp (sfu_req_warp),
+      .sfu_req_pc   (sfu_req_pc),
+      .sfu_req_mask (sfu_req_mask),
+      .sfu_req_a    (sfu_req_a),
+      .sfu_rsp_valid(sfu_rsp_valid),
+      .sfu_rsp_ready(sfu_rsp_ready),
+      .sfu_rsp_tag  (sfu_rsp_tag),
+      .lsu_req_valid(lsu_req_valid),
+      .lsu_req_ready(lsu_req_ready),
+      .lsu_req_store(lsu_req_store),
+      .lsu_req_tag  (lsu_req_tag),
+      .lsu_req_warp (lsu_req_warp),
+      .lsu_req_pc   (lsu_req_pc),
+      .lsu_req_mask (lsu_req_mask),
+      .lsu_req_imm  (lsu_req_imm),
+      .lsu_req_addr (lsu_req_addr),
+      .lsu_req_data (lsu_req_data),
+      .lsu_rsp_valid(lsu_rsp_valid),
+      .lsu_rsp_ready(lsu_rsp_ready),
+      .lsu_rsp_tag  (lsu_rsp_tag),
+      .apb_pready   (apb_pready),
+      .errors       (protocol_errors)
+  );
+
+  mws_tb_invariant_check #(
+      .NUM_SCHED(NUM_SCHED)
+  ) u_invariant_check (
+      .trace        (trace),
+      .launch_valid (launch_valid),
+      .launch_ready (launch_ready),
+      .issue_enable (issue_enable),
+      .issue_blocked(issue_blocked),
+      .watch        (watch),
+      .max_cycles   (max_cycles),
+      .idle_limit   (idle_limit),
+      .errors       (invariant_errors),
+      .expired      (watchdog_expired)
+  );
+
+  mws_tb_fault_service u_fault_service (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .trace     (trace),
+      .apb       (apb),
+      .irq       (irq),
+      .irq_enable(irq_enable),
+      .enable    (fault_enable),
+      .pop_start (fault_pop_start),
+      .cycle     (cycle),
+      .errors    (fault_errors),
+      .pending   (faults_pending),
+      .active    (faults_active),
+      .idle      (faults_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Performance window
+  // ---------------------------------------------------------------------------
+  longint perf_cycles;
+  longint perf_issued         [NUM_SCHED];
+  longint perf_elided         [NUM_SCHED];
+  longint perf_alu_busy       [NUM_SCHED];
+  longint perf_precise_faults [NUM_SCHED];
+  longint target_cycles;
+  longint target_instructions;
+  longint target_alu_busy;
+
+  assign target_window = target_min_warps <= 0 || resident >= target_min_warps;
+
+  mws_tb_perf #(
+      .NUM_SCHED(NUM_SCHED)
+  ) u_perf (
+      .trace              (trace),
+      .alu_fire           (alu_req_valid & alu_req_ready),
+      .window_open        (window_open),
+      .target_window      (target_window),
+      .cycles             (perf_cycles),
+      .issued             (perf_issued),
+      .elided             (perf_elided),
+      .alu_busy           (perf_alu_busy),
+      .precise_faults     (perf_precise_faults),
+      .target_cycles      (target_cycles),
+      .target_instructions(target_instructions),
+      .target_alu_busy    (target_alu_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // First cycle after reset
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst_n && !rst_n_previous) begin
+      if (launch_valid && launch_ready !== 1'b1)
+        tb_fail("launch not taken in the first cycle after reset");
+      if (sfu_rsp_ready !== 1'b1) tb_fail("sfu_rsp_ready low in the first cycle after reset");
+      if (lsu_rsp_ready !== 1'b1) tb_fail("lsu_rsp_ready low in the first cycle after reset");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Knobs
+  // ---------------------------------------------------------------------------
+  function automatic int knob(string name, int fallback);
+    int value;
+    value = mws_model_knob(name);
+    return (value != 0) ? value : fallback;
+  endfunction
+
+  function automatic bit is_random_test(string name);
+    return name.len() > 7 && name.substr(0, 6) == "random_";
+  endfunction
+
+  // Random scenarios put backpressure on every ready the environment drives
+  task automatic load_knobs();
+    bit pressure;
+
+    pressure            = is_random_test(program_name);
+    max_cycles          = knob("max_cycles", 1_000_000);
+    launch_gap          = knob("launch_gap", 0);
+    done_ready_pct      = knob("done_ready_pct", pressure ? 70 : 100);
+    ic_ready_pct        = knob("ic_req_ready_pct", pressure ? 75 : 100);
+    ic_latency_min      = knob("ic_latency_min", 1);
+    ic_latency_max      = knob("ic_latency_max", pressure ? 12 : 4);
+    ic_reorder          = pressure || knob("ic_reorder", 0) != 0;
+    alu_ready_pct       = knob("alu_ready_pct", pressure ? 85 : 100);
+    sfu_ready_pct       = knob("sfu_req_ready_pct", pressure ? 70 : 100);
+    lsu_ready_pct       = knob("lsu_req_ready_pct", pressure ? 60 : 100);
+    lsu_latency_min     = knob("lsu_latency_min", 2);
+    lsu_latency_max     = knob("lsu_latency_max", pressure ? 60 : 20);
+    fault_pop_start     = knob("fault_pop_start", 0);
+    reset_cycle         = knob("reset_cycle", 0);
+    target_ipc_pct      = knob("target_ipc_pct", 0);
+    target_alu_busy_pct = knob("target_alu_busy_pct", 0);
+    max_bank_stall_pct  = knob("max_bank_stall_pct", 0);
+    target_min_warps    = knob("target_min_warps", 0);
+    apb_test            = knob("apb_test", 0);
+
+    if (ic_latency_min < 1) ic_latency_min = 1;
+    if (ic_latency_max < ic_latency_min) ic_latency_max = ic_latency_min;
+    if (lsu_latency_min < 1) lsu_latency_min = 1;
+    if (lsu_latency_max < lsu_latency_min) lsu_latency_max = lsu_latency_min;
+    idle_limit = knob("idle_limit", 20_000);
+    if (idle_limit < 8 * lsu_latency_max) idle_limit = 8 * lsu_latency_max;
+
+    $display("KNOBS gap=%0d done=%0d%% ic=%0d%% %0d..%0d reorder=%0b alu=%0d%% sfu=%0d%%",
+             launch_gap, done_ready_pct, ic_ready_pct, ic_latency_min, ic_latency_max, ic_reorder,
+             alu_ready_pct, sfu_ready_pct);
+    $display("KNOBS lsu=%0d%% %0d..%0d max_cycles=%0d idle_limit=%0d apb_test=%0d", lsu_ready_pct,
+             lsu_latency_min, lsu_latency_max, max_cycles, idle_limit, apb_test);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset and program steps
+  // ---------------------------------------------------------------------------
+  // Controls read by the environment change by non-blocking writes, at most
+  // once per variable in a time step.
+  task automatic enter_reset();
+    rst_n         <= 1'b0;
+    window_open   <= 1'b0;
+    issue_blocked <= 1'b0;
+    issue_enable  <= 1'b1;
+    irq_enable    <= 1'b0;
+    repeat (RESET_CYCLES) @(posedge clk);
+  endtask
+
+  // The counter clear is written from the first cycle after reset.
+  task automatic leave_reset();
+    rst_n <= 1'b1;
+    program_start = completions;
+    start_window(CTRL_RUN);
+  endtask
+
+  task automatic start_window(apb_data_t ctrl);
+    apb.write(REG_CTRL, ctrl | (1 << CTRL_CNT_CLEAR));
+    window_open <= 1'b1;
+    irq_enable  <= ctrl[CTRL_IRQ_EN];
+  endtask
+
+  task automatic close_window();
+    apb.write(REG_CTRL, CTRL_RUN | (1 << CTRL_CNT_FREEZE));
+    window_open <= 1'b0;
+  endtask
+
+  task automatic arm_program();
+    u_dispatcher.load_model();
+    launch_enable <= 1'b1;
+    check_enable  <= 1'b1;
+    fault_enable  <= 1'b1;
+  endtask
+
+  function automatic bit program_done();
+    return launches_finished && completions - program_start >= groups && faults_idle;
+  endfunction
+
+  task automatic wait_program_done();
+    while (!program_done()) @(posedge clk);
+    repeat (DRAIN_CYCLES) @(posedge clk);
+    while (!faults_idle) @(posedge clk);
+  endtask
+
+  task automatic wait_for_traffic(int unsigned limit);
+    for (int unsigned i = 0; i < limit; i++) begin
+      if ((|(alu_req_valid & alu_req_ready)) || (lsu_req_valid && lsu_req_ready)) break;
+      @(posedge clk);
+    end
+  endtask
+
+  // Reset under traffic, then the same launch list from its start. A pop in
+  // progress is finished first, so its record is not lost to the reset.
+  task automatic reset_in_traffic();
+    fault_enable <= 1'b0;
+    @(posedge clk);
+    while (apb.busy || faults_active) @(posedge clk);
+    $display("NOTE reset under traffic at cycle %0d", cycle);
+    enter_reset();
+    void'(mws_model_reset());
+    u_dispatcher.load_model();
+    fault_enable <= 1'b1;
+    leave_reset();
+  endtask
+
+  // Occupancy for the target window, sampled over APB
+  task automatic poll_residency();
+    apb_data_t occupied;
+    while (polling) begin
+      apb.read(REG_WARP_OCCUPIED, occupied);
+      resident <= $countones(occupied);
+    end
+    resident <= 0;
+  endtask
+
+  // Register reads in mid-traffic, with up to apb_test idle cycles between
+  // them. The values of the identification registers are checked.
+  task automatic background_reads();
+    apb_addr_t targets [$];
+    apb_addr_t address;
+    apb_data_t data;
+
+    targets = '{
+        REG_ID,
+        REG_CONFIG,
+        REG_STATUS,
+        REG_WARP_OCCUPIED,
+        REG_WARP_ACTIVE,
+        REG_WARP_BARRIER,
+        REG_WARP_HALTED,
+        REG_FAULT_INFO
+    };
+    background_running = 1'b1;
+    while (background) begin
+      repeat (background_rng.below(apb_test + 1)) @(posedge clk);
+      if (!background) break;
+      address = targets[background_rng.below(targets.size())];
+      apb.read(address, data);
+      if (address == REG_ID && data !== ID_VALUE)
+        tb_fail($sformatf("ID reads 0x%08h in traffic", data));
+      if (address == REG_CONFIG && data !== config_value(
+              2'(NUM_SCHED), 4'(NUM_BANKS), 4'(NUM_COLLECTORS)
+          )) begin
+        tb_fail($sformatf("CONFIG reads 0x%08h in traffic", data));
+      end
+    end
+    background_running = 1'b0;
+  endtask
+
+  task automatic start_background();
+    if (apb_test <= 0) return;
+    background = 1'b1;
+    fork
+      background_reads();
+    join_none
+  endtask
+
+  task automatic stop_background();
+    background = 1'b0;
+    while (background_running) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Counter cross-check and performance report
+  // ---------------------------------------------------------------------------
+  task automatic check_counters();
+    longint unsigned counter            [NUM_SCHED][NUM_COUNTERS];
+    longint          total_cycles;
+    longint          total_instructions;
+    longint          total_alu;
+    longint          total_bank;
+    longint          accounted;
+    real             ipc;
+    real             alu_busy;
+    real             bank_stall;
+
+    total_instructions = 0;
+    total_alu          = 0;
+    total_bank         = 0;
+    total_cycles       = 0;
+
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      for (int k = 0; k < NUM_COUNTERS; k++) apb.read_counter(s, k, counter[s][k]);
+
+      $display("COUNTERS sched %0d tb/block: cycles %0d/%0d issued %0d/%0d elided %0d/%0d", s,
+               perf_cycles, counter[s][CNT_CYCLES], perf_issued[s], counter[s][CNT_ISSUED],
+               perf_elided[s], counter[s][CNT_ELIDED]);
+      $display("COUNTERS sched %0d tb/block: alu_busy %0d/%0d", s, perf_alu_busy[s],
+               counter[s][CNT_ALU_BUSY]);
+
+      if (counter[s][CNT_CYCLES] != longint'(perf_cycles))
+        tb_fail($sformatf("sched %0d CYCLES mismatch", s));
+      if (counter[s][CNT_ISSUED] != longint'(perf_issued[s]))
+        tb_fail($sformatf("sched %0d ISSUED mismatch", s));
+      if (counter[s][CNT_ELIDED] != longint'(perf_elided[s]))
+        tb_fail($sformatf("sched %0d ELIDED mismatch", s));
+      if (counter[s][CNT_ALU_BUSY] != longint'(perf_alu_busy[s]))
+        tb_fail($sformatf("sched %0d ALU_BUSY mismatch", s));
+
+      // Every cycle is an issue, an elision, a fault at issue or exactly one stall
+      accounted = counter[s][CNT_ISSUED] + counter[s][CNT_ELIDED] + perf_precise_faults[s];
+      for (int k = CNT_STALL_NO_WARP; k <= CNT_STALL_BANK; k++) accounted += counter[s][k];
+      if (accounted != longint'(counter[s][CNT_CYCLES])) begin
+        tb_fail($sformatf(
+                "sched %0d issue, elide, fault and stall counts add to %0d over %0d cycles",
+                s,
+                accounted,
+                counter[s][CNT_CYCLES]
+                ));
+      end
+
+      total_cycles += counter[s][CNT_CYCLES];
+      total_bank += counter[s][CNT_STALL_BANK];
+    end
+
+    if (target_min_warps > 0) begin
+      total_instructions = target_instructions;
+      total_alu          = target_alu_busy;
+      total_cycles       = target_cycles * NUM_SCHED;
+    end else begin
+      for (int s = 0; s < NUM_SCHED; s++) begin
+        total_instructions += perf_issued[s] + perf_elided[s];
+        total_alu += perf_alu_busy[s];
+      end
+    end
+
+    ipc = (total_cycles > 0) ? real'(total_instructions) * NUM_SCHED / real'(total_cycles) : 0.0;
+    alu_busy = (total_cycles > 0) ? 100.0 * real'(total_alu) / real'(total_cycles) : 0.0;
+    bank_stall = 0.0;
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      if (counter[s][CNT_CYCLES] > 0)
+        bank_stall += 100.0 * real'(counter[s][CNT_STALL_BANK]) /
+          real'(counter[s][CNT_CYCLES]) / NUM_SCHED;
+    end
+    $display("PERF %s ipc=%0.3f alu_busy=%0.1f%% bank_stall=%0.1f%%", test_name, ipc, alu_busy,
+             bank_stall);
+
+    // Targets given by the program
+    if (target_ipc_pct > 0 && ipc * 100.0 < real'(target_ipc_pct)) begin
+      tb_fail($sformatf(
+              "ipc %0.3f below target %0d.%02d", ipc, target_ipc_pct / 100, target_ipc_pct % 100));
+    end
+    if (target_alu_busy_pct > 0 && alu_busy < real'(target_alu_busy_pct)) begin
+      tb_fail($sformatf("ALU busy %0.1f%% below target %0d%%", alu_busy, target_alu_busy_pct));
+    end
+    if (max_bank_stall_pct > 0 && bank_stall > real'(max_bank_stall_pct)) begin
+      tb_fail($sformatf("bank stall %0.1f%% above limit %0d%%", bank_stall, max_bank_stall_pct));
+    end
+    if ((target_ipc_pct > 0 || target_alu_busy_pct > 0) && target_cycles == 0) begin
+      tb_fail($sformatf("no cycle with %0d warps resident to measure targets", target_min_warps));
+    end
+  endtask
+
+  task automatic check_idle();
+    apb.read_check(REG_STATUS, status_value(1'b0, 0), 32'h0000_00FF, "STATUS at end");
+    apb.read_check(REG_WARP_OCCUPIED, '0, '1, "WARP_OCCUPIED at end");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Flow: one program to completion
+  // ---------------------------------------------------------------------------
+  task automatic flow_program(int reset_at);
+    arm_program();
+    enter_reset();
+    watch <= 1'b1;
+    leave_reset();
+    start_background();
+
+    if (reset_at > 0) begin
+      while (cycle - program_start < reset_at && !program_done()) @(posedge clk);
+      wait_for_traffic(500);
+      if (program_done()) tb_fail("program ended before the reset under traffic");
+      stop_background();
+      reset_in_traffic();
+      start_background();
+    end
+
+    if (target_min_warps > 0 && (target_ipc_pct > 0 || target_alu_busy_pct > 0)) begin
+      polling = 1'b1;
+      fork
+        poll_residency();
+      join_none
+    end
+
+    wait_program_done();
+    polling = 1'b0;
+    stop_background();
+    while (apb.busy) @(posedge clk);
+    close_window();
+    check_counters();
+    check_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Flow: CTRL.ISSUE_EN cleared in mid-traffic
+  // ---------------------------------------------------------------------------
+  task automatic flow_issue_enable();
+    longint      events_before;
+    int unsigned hold;
+
+    arm_program();
+    enter_reset();
+    watch <= 1'b1;
+    leave_reset();
+    start_background();
+
+    events_before = longint'(rng.between(10, 60));
+    while (trace_events < events_before && !program_done()) @(posedge clk);
+    if (program_done()) tb_fail("program ended before ISSUE_EN was cleared");
+
+    apb.write(REG_CTRL, CTRL_RUN & ~(1 << CTRL_ISSUE_EN));
+    issue_enable <= 1'b0;
+    repeat (ISSUE_STOP_LATENCY) @(posedge clk);
+    issue_blocked <= 1'b1;
+    $display("NOTE issue disabled at cycle %0d", cycle);
+
+    hold = rng.between(50, 300);
+    repeat (hold) @(posedge clk);
+    apb.read_check(REG_CTRL, CTRL_RUN & ~(1 << CTRL_ISSUE_EN), CTRL_WRITABLE,
+                   "CTRL while disabled");
+
+    apb.write(REG_CTRL, CTRL_RUN);
+    issue_blocked <= 1'b0;
+    issue_enable  <= 1'b1;
+    $display("NOTE issue enabled at cycle %0d", cycle);
+
+    wait_program_done();
+    stop_background();
+    close_window();
+    check_counters();
+    check_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Flow: register map, counters and fault queue
+  // ---------------------------------------------------------------------------
+  task automatic check_reset_values();
+    apb_data_t data;
+    apb_data_t cycles;
+    apb_data_t no_warp;
+
+    apb.read_check(REG_ID, ID_VALUE, '1, "ID");
+    apb.read_check(REG_CONFIG, config_value(2'(NUM_SCHED), 4'(NUM_BANKS), 4'(NUM_COLLECTORS)), '1,
+                   "CONFIG");
+    apb.read_check(REG_CTRL, CTRL_RESET, '1, "CTRL");
+    apb.read_check(REG_STATUS, '0, '1, "STATUS");
+    apb.read_check(REG_WARP_OCCUPIED, '0, '1, "WARP_OCCUPIED");
+    apb.read_check(REG_WARP_ACTIVE, '0, '1, "WARP_ACTIVE");
+    apb.read_check(REG_WARP_BARRIER, '0, '1, "WARP_BARRIER");
+    apb.read_check(REG_WARP_HALTED, '0, '1, "WARP_HALTED");
+    apb.read_check(REG_FAULT_INFO, '0, '1, "FAULT_INFO");
+    apb.read_check(REG_FAULT_PC, '0, '1, "FAULT_PC");
+    apb.read_check(REG_FAULT_MASK, '0, '1, "FAULT_MASK");
+    apb.read_check(REG_FAULT_POP, '0, '1, "FAULT_POP");
+
+    // With no warp every cycle counts as STALL_NO_WARP and nothing else
+    apb.write(REG_CTRL, CTRL_RESET | (1 << CTRL_CNT_FREEZE));
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      for (int k = 0; k < NUM_COUNTERS; k++) begin
+        apb.read(counter_address(s, k), data);
+        apb.read_check(counter_address(s, k) + 12'h4, '0, '1, "counter HI");
+        if (k == CNT_CYCLES) cycles = data;
+        else if (k == CNT_STALL_NO_WARP) no_warp = data;
+        else if (data !== '0) tb_fail($sformatf("counter %0d/%0d is %0d after reset", s, k, data));
+      end
+      if (cycles == 0 || cycles !== no_warp) begin
+        tb_fail($sformatf("idle sched %0d: CYCLES %0d, STALL_NO_WARP %0d", s, cycles, no_warp));
+      end
+    end
+  endtask
+
+  task automatic check_counter_control();
+    apb_data_t first;
+    apb_data_t second;
+
+    // Frozen counters hold
+    apb.read(counter_address(0, CNT_CYCLES), first);
+    repeat (10) @(posedge clk);
+    apb.read(counter_address(0, CNT_CYCLES), second);
+    if (first !== second) tb_fail($sformatf("frozen CYCLES moved from %0d to %0d", first, second));
+
+    // Clear while frozen, CNT_CLEAR reads back 0
+    apb.write(REG_CTRL, CTRL_RESET | (1 << CTRL_CNT_FREEZE) | (1 << CTRL_CNT_CLEAR));
+    apb.read_check(REG_CTRL, CTRL_RESET | (1 << CTRL_CNT_FREEZE), '1, "CTRL after clear");
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      for (int k = 0; k < NUM_COUNTERS; k++) begin
+        apb.read_check(counter_address(s, k), '0, '1, "counter after clear");
+      end
+    end
+
+    // Running again
+    apb.write(REG_CTRL, CTRL_RESET);
+    repeat (20) @(posedge clk);
+    apb.read(counter_address(0, CNT_CYCLES), first);
+    if (first < 20 || first > 30)
+      tb_fail($sformatf("CYCLES %0d about 22 cycles after unfreeze", first));
+
+    // Clear while running wins over the increment of its own cycle
+    apb.write(REG_CTRL, CTRL_RESET | (1 << CTRL_CNT_CLEAR));
+    apb.read(counter_address(0, CNT_CYCLES), second);
+    if (second > 3) tb_fail($sformatf("CYCLES %0d two cycles after a clear", second));
+  endtask
+
+  task automatic check_access_rules();
+    apb_addr_t read_only[$];
+    apb_addr_t unmapped [$];
+    apb_data_t original;
+    apb_data_t updated;
+
+    // CTRL read and write
+    for (int value = 0; value < 8; value++) begin
+      apb.write(REG_CTRL, apb_data_t'(value));
+      apb.read_check(REG_CTRL, apb_data_t'(value), CTRL_WRITABLE, "CTRL read back");
+    end
+    apb.write(REG_CTRL, CTRL_RESET | (1 << CTRL_CNT_FREEZE));
+
+    // Strobes other than all ones change nothing
+    for (int strobe = 0; strobe < 15; strobe++) begin
+      apb.write(REG_CTRL, 32'h0000_0002, 4'(strobe), 1'b1);
+    end
+    apb.read_check(REG_CTRL, CTRL_RESET | (1 << CTRL_CNT_FREEZE), '1, "CTRL after bad strobes");
+
+    // Read-only registers refuse writes
+    read_only = '{
+        REG_ID,
+        REG_CONFIG,
+        REG_STATUS,
+        REG_WARP_OCCUPIED,
+        REG_WARP_ACTIVE,
+        REG_WARP_BARRIER,
+        REG_WARP_HALTED,
+        REG_FAULT_INFO,
+        REG_FAULT_PC,
+        REG_FAULT_MASK
+    };
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      for (int k = 0; k < NUM_COUNTERS; k++) begin
+        read_only.push_back(counter_address(s, k));
+        read_only.push_back(counter_address(s, k) + 12'h4);
+      end
+    end
+    foreach (read_only[i]) begin
+      apb.read(read_only[i], original);
+      apb.write(read_only[i], ~original, 4'hF, 1'b1);
+      apb.read(read_only[i], updated);
+      if (updated !== original) begin
+        tb_fail($sformatf(
+                "write to read-only 0x%03h changed it from 0x%08h to 0x%08h",
+                read_only[i],
+                original,
+                updated
+                ));
+      end
+    end
+
+    // Unmapped addresses
+    unmapped = '{
+        12'h030,
+        12'h03C,
+        12'h0FC,
+        counter_address(0, NUM_COUNTERS),
+        12'h17C,
+        12'h200,
+        12'h400,
+        12'h800,
+        12'hFFC
+    };
+    if (NUM_SCHED == 1) begin
+      unmapped.push_back(counter_address(1, 0));
+      unmapped.push_back(counter_address(1, CNT_ISSUED) + 12'h4);
+    end else begin
+      unmapped.push_back(counter_address(1, NUM_COUNTERS));
+    end
+    foreach (unmapped[i]) begin
+      apb.read(unmapped[i], original, 1'b1);
+      apb.write(unmapped[i], 32'hFFFF_FFFF, 4'hF, 1'b1);
+    end
+    apb.read_check(REG_CTRL, CTRL_RESET | (1 << CTRL_CNT_FREEZE), '1, "CTRL after unmapped writes");
+  endtask
+
+  // Zero-mask launches fault without running, so the queue fills with known
+  // records and the two warps left over keep their slots until there is room.
+  task automatic check_fault_queue();
+    localparam int unsigned FAULT_WG = 3;
+    localparam int unsigned FAULT_WARPS = FAULT_DEPTH + 2;
+    localparam int unsigned FAULT_PC0 = 'h000400;
+
+    int unsigned popped;
+    int          done_seen;
+    int unsigned first_done;
+    apb_data_t   info;
+    apb_data_t   pc;
+    apb_data_t   occupied;
+    int unsigned warp;
+
+    apb.write(REG_CTRL, CTRL_RUN | (1 << CTRL_CNT_FREEZE));
+    irq_enable <= 1'b1;
+
+    first_done = completions;
+    u_dispatcher.clear();
+    for (int i = 0; i < FAULT_WARPS; i++)
+      u_dispatcher.load_directed(FAULT_WG, FAULT_WARPS, FAULT_PC0 + i, 0);
+    launch_enable <= 1'b1;
+
+    popped = 0;
+    for (int i = 0; i < 200 && faults_pending < FAULT_DEPTH; i++) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (faults_pending != FAULT_DEPTH)
+      tb_fail($sformatf("%0d fault records pushed, expected a full queue", faults_pending));
+    if (irq !== 1'b1) tb_fail("irq low with a full fault queue");
+
+    apb.read_check(REG_STATUS, status_value(1'b1, FAULT_DEPTH), '1, "STATUS with a full queue");
+    apb.read(REG_WARP_OCCUPIED, occupied);
+    if ($countones(occupied) != FAULT_WARPS - FAULT_DEPTH) begin
+      tb_fail($sformatf(
+              "WARP_OCCUPIED 0x%08h with a full queue, expected %0d warps",
+              occupied,
+              FAULT_WARPS - FAULT_DEPTH
+              ));
+    end
+
+    // A pop with a bad strobe is refused
+    apb.write(REG_FAULT_POP, '0, 4'h3, 1'b1);
+    apb.read_check(REG_STATUS, status_value(1'b1, FAULT_DEPTH), '1, "STATUS after refused pop");
+
+    // Drain, checking each record against its launch
+    while (popped < FAULT_WARPS) begin
+      if (faults_pending == 0) begin
+        @(posedge clk);
+        continue;
+      end
+      apb.read(REG_FAULT_INFO, info);
+      apb.read(REG_FAULT_PC, pc);
+      warp = int'(info[12:8]);
+      if (info[31] !== 1'b1 || info[30] !== 1'b0 || info[26:24] !== FAULT_LAUNCH ||
+          info[18:16] !== 3'(FAULT_WG)) begin
+        tb_fail($sformatf("FAULT_INFO 0x%08h for a zero-mask launch", info));
+      end
+      if (pc !== apb_data_t'(slot_pc[warp])) begin
+        tb_fail($sformatf("FAULT_PC 0x%06h for warp %0d launched at 0x%06h", pc, warp, slot_pc[warp]
+                ));
+      end
+      apb.read_check(REG_FAULT_MASK, '0, '1, "FAULT_MASK of a zero-mask launch");
+      u_fault_service.pop_and_check();
+      popped++;
+    end
+
+    // Queue empty, completion reported with its fault flag
+    repeat (20) @(posedge clk);
+    apb.read_check(REG_STATUS, status_value(1'b0, 0), '1, "STATUS after draining the queue");
+    apb.read_check(REG_FAULT_INFO, '0, '1, "FAULT_INFO when empty");
+    apb.write(REG_FAULT_POP, '0);
+    apb.read_check(REG_STATUS, status_value(1'b0, 0), '1, "STATUS after a pop of an empty queue");
+    if (irq !== 1'b0) tb_fail("irq high with an empty fault queue");
+    done_seen = completions - int'(first_done);
+    if (done_seen != 1 || last_done_wg != int'(FAULT_WG) || last_done_fault !== 1'b1) begin
+      tb_fail($sformatf(
+              "completion of workgroup %0d: %0d seen, last wg %0d fault %b",
+              FAULT_WG,
+              done_seen,
+              last_done_wg,
+              last_done_fault
+              ));
+    end
+
+    u_dispatcher.clear();
+  endtask
+
+  task automatic flow_apb_regs();
+    enter_reset();
+    watch <= 1'b1;
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    check_reset_values();
+    check_counter_control();
+    check_access_rules();
+    check_fault_queue();
+
+    // Then the program, counted from a fresh clear
+    arm_program();
+    program_start = completions;
+    start_window(CTRL_RUN);
+    wait_program_done();
+    close_window();
+    check_counters();
+    check_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // End of test
+  // ---------------------------------------------------------------------------
+  task automatic end_test();
+    int model_errors;
+    int total;
+
+    if (ending) return;
+    ending = 1'b1;
+
+    model_errors = mws_model_final();
+    total = tb_errors + trace_errors + port_errors + protocol_errors + invariant_errors +
+        fault_errors + apb.errors + model_errors;
+    $display(
+        "ERRORS tb=%0d trace=%0d ports=%0d protocol=%0d invariant=%0d faults=%0d apb=%0d model=%0d",
+        tb_errors, trace_errors, port_errors, protocol_errors, invariant_errors, fault_errors,
+        apb.errors, model_errors);
+    if (total == 0) begin
+      $display("TEST %s seed %0d: PASS", test_name, seed);
+      $finish;
+    end else begin
+      $display("TEST %s seed %0d: FAIL (%0d errors)", test_name, seed, total);
+      $fatal(1, "test failed");
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (watchdog_expired) end_test();
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test selection
+  // ---------------------------------------------------------------------------
+  initial begin : main
+    string case_dir;
+    int    reset_at;
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng.reseed(seed);
+
+    case (test_name)
+      "apb_regs":                                 program_name = "smoke";
+      "issue_enable", "reset_mid", "random_init": program_name = "random_mix";
+      default:                                    program_name = test_name;
+    endcase
+    void'($value$plusargs("program=%s", program_name));
+    if ($value$plusargs("cases=%s", case_dir)) mws_model_set_case_dir(case_dir);
+
+    $display("TEST %s seed %0d variant %s program %s", test_name, seed, (VARIANT != 0) ? "B" : "A",
+             program_name);
+    if (mws_model_init(program_name, seed, VARIANT) != 0) begin
+      $display("TEST %s seed %0d: FAIL (1 errors)", test_name, seed);
+      $fatal(1, "reference model refused program %s", program_name);
+    end
+    load_knobs();
+
+    @(posedge clk);
+    case (test_name)
+      "apb_regs":     flow_apb_regs();
+      "issue_enable": flow_issue_enable();
+      "reset_mid": begin
+        reset_at = (reset_cycle > 0) ? reset_cycle : int'(rng.between(200, 1200));
+        flow_program(reset_at);
+      end
+      default:        flow_program(reset_cycle);
+    endcase
+
+    end_test();
+  end
+
+endmodule
