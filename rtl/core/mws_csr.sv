@@ -1,0 +1,276 @@
+// =============================================================================
+// mws_csr.sv
+// APB4 registers, fault queue head and counters
+// =============================================================================
+
+module mws_csr
+  import mws_pkg::*;
+#(
+    parameter variant_e    VARIANT   = VARIANT_A,
+    parameter int unsigned NUM_SCHED = 1,
+    parameter int unsigned NUM_BANKS = 4,
+    parameter int unsigned NUM_COLL  = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB4 slave
+    input  logic                    apb_psel,
+    input  logic                    apb_penable,
+    input  logic                    apb_pwrite,
+    // The map ignores pprot and address bits [1:0]
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [  APB_ADDR_W-1:0] apb_paddr,
+    input  logic [  APB_DATA_W-1:0] apb_pwdata,
+    input  logic [APB_DATA_W/8-1:0] apb_pstrb,
+    input  logic [             2:0] apb_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [  APB_DATA_W-1:0] apb_prdata,
+    output logic                    apb_pready,
+    output logic                    apb_pslverr,
+
+    // Interrupt
+    output logic irq,
+
+    // Block status and events
+           mws_fault_if.csr                  fault,
+           mws_warp_if.sink                  warps,
+           mws_pool_if.sink                  pool,
+           mws_issue_if.sink                 issue,
+    input  logic             [NUM_SCHED-1:0] alu_fire,
+    output logic                             issue_en
+);
+
+  localparam int unsigned HOLD_W = COUNTER_W - APB_DATA_W;
+  localparam int unsigned INDEX_W = $clog2(NUM_COUNTERS);
+  localparam int unsigned SCHED_W = (NUM_SCHED > 1) ? $clog2(NUM_SCHED) : 1;
+
+  // ===========================================================================
+  // Register map
+  // ===========================================================================
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CONFIG = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_WARP_OCCUPIED = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_WARP_ACTIVE = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_WARP_BARRIER = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] ADDR_WARP_HALTED = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FAULT_INFO = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FAULT_PC = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FAULT_MASK = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FAULT_POP = 12'h02C;
+  localparam logic [3:0] COUNTER_PAGE = 4'h1;
+
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4D57_5301;
+  localparam logic [APB_DATA_W-1:0] CONFIG_VALUE = {
+    9'd0, 5'(NUM_LANES), 6'(NUM_WARPS), 4'(NUM_COLL), 4'(NUM_BANKS), 2'd0, 2'(NUM_SCHED)
+  };
+
+  localparam int unsigned CTRL_ISSUE_EN = 0;
+  localparam int unsigned CTRL_IRQ_EN = 1;
+  localparam int unsigned CTRL_CNT_FREEZE = 2;
+  localparam int unsigned CTRL_CNT_CLEAR = 3;
+
+  localparam int unsigned VARIANT_SCHED = variant_schedulers(VARIANT);
+  localparam int unsigned VARIANT_BANKS = variant_banks(VARIANT);
+
+  if (NUM_SCHED != VARIANT_SCHED || NUM_BANKS != VARIANT_BANKS) begin : g_bad_variant
+    $error("mws_csr: NUM_SCHED and NUM_BANKS do not match the variant");
+  end
+
+  // ===========================================================================
+  // Access decode
+  // ===========================================================================
+  logic                                                   access;
+  logic                                                   write_ok;
+  logic                                                   read_ok;
+  logic                                                   mapped;
+  logic                                                   read_only;
+  logic                                                   error;
+  logic [APB_ADDR_W-1:0]                                  address;
+  logic [APB_DATA_W-1:0]                                  read_data;
+
+  logic                                                   counter_hit;
+  logic [   SCHED_W-1:0]                                  counter_sched;
+  logic [   INDEX_W-1:0]                                  counter_index;
+  logic                                                   counter_high;
+
+  logic                                                   ctrl_issue_en;
+  logic                                                   ctrl_irq_en;
+  logic                                                   ctrl_freeze;
+  logic                                                   counter_clear;
+
+  logic [ NUM_SCHED-1:0][NUM_COUNTERS-1:0][COUNTER_W-1:0] count_value;
+  logic [ NUM_SCHED-1:0][NUM_COUNTERS-1:0][   HOLD_W-1:0] count_hold;
+
+  assign access  = rst_n && apb_psel && apb_penable;
+  assign address = {apb_paddr[APB_ADDR_W-1:2], 2'b00};
+
+  if (NUM_SCHED > 1) begin : g_sched_field
+    assign counter_sched = apb_paddr[7:7];
+  end else begin : g_sched_zero
+    assign counter_sched = 1'b0;
+  end
+
+  assign counter_index = apb_paddr[6:3];
+  assign counter_high = apb_paddr[2];
+  assign counter_hit   = (apb_paddr[APB_ADDR_W-1:8] == COUNTER_PAGE)
+                         && (32'(apb_paddr[7]) < NUM_SCHED)
+                         && (32'(counter_index) < NUM_COUNTERS);
+
+  // Counter word, a plain select so no index runs past the array
+  logic [APB_DATA_W-1:0] counter_word;
+
+  always_comb begin
+    counter_word = '0;
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      for (int k = 0; k < NUM_COUNTERS; k++) begin
+        if (counter_sched == SCHED_W'(s) && counter_index == INDEX_W'(k)) begin
+          counter_word = counter_high ? APB_DATA_W'(count_hold[s][k])
+                                      : count_value[s][k][APB_DATA_W-1:0];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    mapped    = 1'b1;
+    read_only = 1'b1;
+    read_data = '0;
+    unique case (address)
+      ADDR_ID:            read_data = ID_VALUE;
+      ADDR_CONFIG:        read_data = CONFIG_VALUE;
+      ADDR_CTRL: begin
+        read_only                  = 1'b0;
+        read_data[CTRL_ISSUE_EN]   = ctrl_issue_en;
+        read_data[CTRL_IRQ_EN]     = ctrl_irq_en;
+        read_data[CTRL_CNT_FREEZE] = ctrl_freeze;
+      end
+      ADDR_STATUS: begin
+        read_data[0]   = |warps.occupied;
+        read_data[1]   = fault.head_valid;
+        read_data[2]   = fault.full;
+        read_data[7:4] = fault.count;
+      end
+      ADDR_WARP_OCCUPIED: read_data = warps.occupied;
+      ADDR_WARP_ACTIVE:   read_data = pool.active;
+      ADDR_WARP_BARRIER:  read_data = warps.barrier;
+      ADDR_WARP_HALTED:   read_data = warps.halted;
+      ADDR_FAULT_INFO: begin
+        if (fault.head_valid) begin
+          read_data[31]    = 1'b1;
+          read_data[30]    = fault.head_rec.more;
+          read_data[26:24] = fault.head_rec.code;
+          read_data[18:16] = fault.head_rec.wg;
+          read_data[12:8]  = fault.head_rec.warp;
+        end
+      end
+      ADDR_FAULT_PC: begin
+        if (fault.head_valid) begin
+          read_data[PC_W-1:0] = fault.head_rec.pc;
+        end
+      end
+      ADDR_FAULT_MASK: begin
+        if (fault.head_valid) begin
+          read_data[NUM_LANES-1:0] = fault.head_rec.mask;
+        end
+      end
+      ADDR_FAULT_POP:     read_only = 1'b0;
+      default: begin
+        mapped    = counter_hit;
+        read_data = counter_word;
+      end
+    endcase
+  end
+
+  assign error       = access && (!mapped || (apb_pwrite && (read_only || (apb_pstrb != '1))));
+  assign write_ok    = access && apb_pwrite && !error;
+  assign read_ok     = access && !apb_pwrite && !error;
+
+  assign apb_pready  = rst_n && apb_psel;
+  assign apb_pslverr = error;
+  assign apb_prdata  = read_ok ? read_data : '0;
+
+  // ===========================================================================
+  // Control register and interrupt
+  // ===========================================================================
+  logic ctrl_write;
+
+  assign ctrl_write    = write_ok && (address == ADDR_CTRL);
+  assign counter_clear = ctrl_write && apb_pwdata[CTRL_CNT_CLEAR];
+  assign fault.pop     = write_ok && (address == ADDR_FAULT_POP);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_issue_en <= 1'b1;
+      ctrl_irq_en   <= 1'b0;
+      ctrl_freeze   <= 1'b0;
+      irq           <= 1'b0;
+    end else begin
+      if (ctrl_write) begin
+        ctrl_issue_en <= apb_pwdata[CTRL_ISSUE_EN];
+        ctrl_irq_en   <= apb_pwdata[CTRL_IRQ_EN];
+        ctrl_freeze   <= apb_pwdata[CTRL_CNT_FREEZE];
+      end
+      irq <= ctrl_irq_en && fault.head_valid;
+    end
+  end
+
+  assign issue_en = ctrl_issue_en;
+
+  // ===========================================================================
+  // Counters
+  // ===========================================================================
+  for (genvar s = 0; s < NUM_SCHED; s++) begin : g_sched
+    logic [NUM_COUNTERS-1:0] bump;
+
+    always_comb begin
+      bump               = '0;
+      bump[CNT_CYCLES]   = 1'b1;
+      bump[CNT_ALU_BUSY] = alu_fire[s];
+      if (issue.valid[s]) begin
+        if (!issue.fault[s]) begin
+          bump[CNT_ELIDED] = issue.elided[s];
+          bump[CNT_ISSUED] = !issue.elided[s];
+        end
+      end else begin
+        unique case (issue.stall[s])
+          STALL_BANK:      bump[CNT_STALL_BANK] = 1'b1;
+          STALL_COLLECTOR: bump[CNT_STALL_COLLECTOR] = 1'b1;
+          STALL_SHORT:     bump[CNT_STALL_SHORT] = 1'b1;
+          STALL_LONG:      bump[CNT_STALL_LONG] = 1'b1;
+          STALL_BARRIER:   bump[CNT_STALL_BARRIER] = 1'b1;
+          STALL_EMPTY:     bump[CNT_STALL_EMPTY] = 1'b1;
+          STALL_NO_WARP:   bump[CNT_STALL_NO_WARP] = 1'b1;
+          default:         ;
+        endcase
+      end
+    end
+
+    for (genvar k = 0; k < NUM_COUNTERS; k++) begin : g_counter
+      logic low_read;
+
+      assign low_read = read_ok && counter_hit && !counter_high
+                        && (counter_sched == SCHED_W'(s)) && (counter_index == INDEX_W'(k));
+
+      // Clear beats increment and freeze
+      always_ff @(posedge clk) begin
+        if (!rst_n || counter_clear) begin
+          count_value[s][k] <= '0;
+        end else if (bump[k] && !ctrl_freeze) begin
+          count_value[s][k] <= count_value[s][k] + 1'b1;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          count_hold[s][k] <= '0;
+        end else if (low_read) begin
+          count_hold[s][k] <= count_value[s][k][COUNTER_W-1:APB_DATA_W];
+        end
+      end
+    end
+  end
+
+endmodule
