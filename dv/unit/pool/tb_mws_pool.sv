@@ -1,0 +1,411 @@
+// =============================================================================
+// tb_mws_pool.sv
+// Random unit test of the warp pools
+// =============================================================================
+
+module tb_mws_pool
+  import mws_pkg::*;
+#(
+    parameter int unsigned NUM_SCHED = 1,
+    parameter int unsigned CYCLES    = 40000
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  localparam int unsigned PHASE_LEN = 2500;
+  localparam int unsigned RESET_AT = CYCLES / 2;
+  localparam int unsigned NO_WARP = 32'hFFFF_FFFF;
+
+  typedef enum int unsigned {
+    SLOT_FREE,
+    SLOT_LIVE,
+    SLOT_HALTED
+  } slot_e;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and interfaces
+  // ---------------------------------------------------------------------------
+  logic                 clk = 1'b0;
+  logic                 rst_n = 1'b0;
+  logic [NUM_WARPS-1:0] head_valid;
+  logic [NUM_WARPS-1:0] candidate;
+
+  always #5 clk = ~clk;
+
+  mws_launch_if launch ();
+  mws_sb_if sb ();
+  mws_warp_if warps ();
+  mws_pool_if pool ();
+
+  mws_pool #(
+      .NUM_SCHED(NUM_SCHED)
+  ) u_dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .launch    (launch),
+      .sb        (sb),
+      .warps     (warps),
+      .pool      (pool),
+      .head_valid(head_valid),
+      .candidate (candidate)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Random numbers
+  // ---------------------------------------------------------------------------
+  int unsigned rng_state;
+
+  function automatic int unsigned rand32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned below(int unsigned limit);
+    return rand32() % limit;
+  endfunction
+
+  function automatic bit chance_in(int unsigned per_thousand);
+    return below(1000) < per_thousand;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Environment: lifecycle, heads and long producers
+  // ---------------------------------------------------------------------------
+  slot_e           slot         [NUM_WARPS];
+  longint unsigned launch_order [NUM_WARPS];
+  longint unsigned next_order;
+  bit              in_barrier   [NUM_WARPS];
+  bit              head         [NUM_WARPS];
+  bit              long_pending [NUM_WARPS];
+  bit              running_now  [NUM_WARPS];
+
+  // Knobs of the current phase, per thousand
+  int unsigned     knob_launch;
+  int unsigned     knob_long;
+  int unsigned     knob_wake;
+  int unsigned     knob_barrier;
+  int unsigned     knob_release;
+  int unsigned     knob_exit;
+
+  function automatic int unsigned sched_of(int unsigned warp);
+    return (NUM_SCHED > 1) ? warp % 2 : 0;
+  endfunction
+
+  task automatic new_phase();
+    knob_launch  = 50 + below(400);
+    knob_long    = 2 + below(60);
+    knob_wake    = 5 + below(200);
+    knob_barrier = below(20);
+    knob_release = 5 + below(100);
+    knob_exit    = below(15);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reference pool
+  // ---------------------------------------------------------------------------
+  bit          ref_active   [NUM_WARPS];
+  bit          ref_wake     [NUM_WARPS];
+  int unsigned ref_wait     [NUM_WARPS];
+
+  // Values of the current cycle
+  bit          exp_demote   [NUM_WARPS];
+  bit          exp_candidate[NUM_WARPS];
+  bit          exp_promote  [NUM_WARPS];
+  bit          exp_direct;
+  int unsigned launch_warp;
+
+  function automatic bit blocked_long(int unsigned w);
+    return head[w] && long_pending[w];
+  endfunction
+
+  function automatic int unsigned priority_class(int unsigned w);
+    if (ref_wait[w] >= PROMOTE_AGE_LIMIT) return 0;
+    if (ref_wake[w]) return 1;
+    return 2;
+  endfunction
+
+  // Promotions by sorting the candidates on class, then launch order
+  task automatic reference();
+    for (int unsigned w = 0; w < NUM_WARPS; w++) begin
+      exp_demote[w] = ref_active[w] &&
+          (blocked_long(w) || in_barrier[w] || slot[w] == SLOT_HALTED || !running_now[w]);
+      exp_candidate[w] = running_now[w] && slot[w] == SLOT_LIVE && !in_barrier[w] &&
+          !ref_active[w] && !blocked_long(w);
+      exp_promote[w] = 1'b0;
+    end
+    exp_direct = 1'b0;
+
+    for (int unsigned s = 0; s < NUM_SCHED; s++) begin
+      int unsigned occupied;
+      int unsigned waiting;
+      occupied = 0;
+      waiting  = 0;
+      for (int unsigned w = 0; w < NUM_WARPS; w++) begin
+        if (sched_of(w) != s) continue;
+        if (ref_active[w]) occupied++;
+        if (exp_candidate[w]) waiting++;
+      end
+      for (int unsigned n = 0; n < PROMOTE_PER_CYCLE && occupied + n < ACTIVE_SLOTS; n++) begin
+        int unsigned best;
+        best = NO_WARP;
+        for (int unsigned w = 0; w < NUM_WARPS; w++) begin
+          if (sched_of(w) != s || !exp_candidate[w] || exp_promote[w]) continue;
+          if (best == NO_WARP || priority_class(
+                  w
+              ) < priority_class(
+                  best
+              ) || (priority_class(
+                  w
+              ) == priority_class(
+                  best
+              ) && launch_order[w] < launch_order[best]))
+            best = w;
+        end
+        if (best != NO_WARP) exp_promote[best] = 1'b1;
+      end
+      if (launch_warp != NO_WARP && sched_of(
+              launch_warp
+          ) == s && waiting == 0 && occupied < ACTIVE_SLOTS)
+        exp_direct = 1'b1;
+    end
+  endtask
+
+  task automatic commit_reference();
+    for (int unsigned w = 0; w < NUM_WARPS; w++) begin
+      bit launched;
+      launched = (launch_warp == w);
+      if (exp_candidate[w] && !exp_promote[w] && !launched) begin
+        if (ref_wait[w] < PROMOTE_AGE_LIMIT) ref_wait[w]++;
+      end else begin
+        ref_wait[w] = 0;
+      end
+      if (blocked_long(w)) ref_wake[w] = 1'b1;
+      if (exp_promote[w] || launched) ref_wake[w] = 1'b0;
+      if (exp_demote[w]) ref_active[w] = 1'b0;
+      if (exp_promote[w]) ref_active[w] = 1'b1;
+      if (launched) ref_active[w] = exp_direct;
+    end
+  endtask
+
+  task automatic reset_reference();
+    for (int unsigned w = 0; w < NUM_WARPS; w++) begin
+      ref_active[w] = 1'b0;
+      ref_wake[w]   = 1'b0;
+      ref_wait[w]   = 0;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  task automatic choose_launch();
+    launch_warp = NO_WARP;
+    if (chance_in(knob_launch)) begin
+      int unsigned w;
+      w = below(NUM_WARPS);
+      if (slot[w] == SLOT_FREE) launch_warp = w;
+    end
+  endtask
+
+  task automatic drive();
+    launch.start = launch_warp != NO_WARP;
+    launch.warp  = WARP_W'(launch_warp);
+    launch.pc    = '0;
+    launch.mask  = '1;
+    launch.wg    = '0;
+    for (int unsigned i = 0; i < NUM_WARPS; i++) begin
+      warps.occupied[i] = slot[i] != SLOT_FREE;
+      warps.running[i]  = running_now[i];
+      warps.barrier[i]  = in_barrier[i];
+      warps.released[i] = 1'b0;
+      warps.halted[i]   = slot[i] == SLOT_HALTED;
+      warps.wg[i]       = '0;
+      warps.rank[i]     = '0;
+      head_valid[i]     = head[i];
+      sb.long_wait[i]   = long_pending[i];
+      for (int unsigned j = 0; j < NUM_WARPS; j++) begin
+        // Rows of free slots are left random: they must not matter
+        if (slot[i] != SLOT_FREE && slot[j] != SLOT_FREE)
+          warps.older[i][j] = launch_order[i] < launch_order[j];
+        else warps.older[i][j] = rand32() % 2 == 1;
+      end
+    end
+    sb.dep_ready   = '0;
+    sb.guard_ready = '0;
+    sb.fwd         = '0;
+    sb.fwd_tag     = '0;
+    sb.chain       = '0;
+    sb.chain_tag   = '0;
+    sb.clear       = '0;
+  endtask
+
+  // Lifecycle events become visible in the next cycle
+  task automatic evolve();
+    for (int unsigned w = 0; w < NUM_WARPS; w++) begin
+      case (slot[w])
+        SLOT_LIVE: begin
+          running_now[w] = 1'b1;
+          if (in_barrier[w] && chance_in(knob_release)) in_barrier[w] = 1'b0;
+          if (!head[w] && chance_in(300)) head[w] = 1'b1;
+          else if (head[w] && ref_active[w] && chance_in(80)) head[w] = 1'b0;
+          if (!long_pending[w] && ref_active[w] && chance_in(knob_long)) long_pending[w] = 1'b1;
+          else if (long_pending[w] && chance_in(knob_wake)) long_pending[w] = 1'b0;
+          if (ref_active[w] && !in_barrier[w] && chance_in(knob_barrier)) in_barrier[w] = 1'b1;
+          if (chance_in(ref_active[w] ? knob_exit : knob_exit / 4)) begin
+            slot[w] = SLOT_HALTED;
+            running_now[w] = 1'b0;
+            in_barrier[w] = 1'b0;
+          end
+        end
+        SLOT_HALTED: begin
+          if (chance_in(60)) begin
+            slot[w] = SLOT_FREE;
+            head[w] = 1'b0;
+            long_pending[w] = 1'b0;
+          end
+        end
+        default: ;
+      endcase
+    end
+  endtask
+
+  task automatic commit_launch();
+    if (launch_warp != NO_WARP) begin
+      slot[launch_warp]         = SLOT_LIVE;
+      running_now[launch_warp]  = 1'b1;
+      launch_order[launch_warp] = next_order++;
+      in_barrier[launch_warp]   = 1'b0;
+      head[launch_warp]         = 1'b0;
+      long_pending[launch_warp] = 1'b0;
+    end
+  endtask
+
+  task automatic reset_world();
+    for (int unsigned w = 0; w < NUM_WARPS; w++) begin
+      slot[w]         = SLOT_FREE;
+      running_now[w]  = 1'b0;
+      in_barrier[w]   = 1'b0;
+      head[w]         = 1'b0;
+      long_pending[w] = 1'b0;
+      launch_order[w] = 0;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Compare and coverage
+  // ---------------------------------------------------------------------------
+  int n_checks;
+  int n_errors;
+  int n_class          [3];
+  int n_pair;
+  int n_direct;
+  int n_queued_launch;
+  int n_demote_long;
+  int n_demote_barrier;
+  int n_demote_exit;
+
+  task automatic mismatch(int cycle, string what);
+    n_errors++;
+    if (n_errors <= 20) $display("cycle %0d: mismatch: %s", cycle, what);
+  endtask
+
+  task automatic compare(int cycle);
+    int unsigned promoted[NUM_SCHED];
+    n_checks++;
+    for (int unsigned s = 0; s < NUM_SCHED; s++) promoted[s] = 0;
+    for (int unsigned w = 0; w < NUM_WARPS; w++) begin
+      if (pool.active[w] !== ref_active[w]) mismatch(cycle, $sformatf("warp %0d active", w));
+      if (pool.demote[w] !== exp_demote[w]) mismatch(cycle, $sformatf("warp %0d demote", w));
+      if (candidate[w] !== exp_candidate[w]) mismatch(cycle, $sformatf("warp %0d candidate", w));
+      if (exp_promote[w]) begin
+        n_class[priority_class(w)]++;
+        promoted[sched_of(w)]++;
+      end
+      if (exp_demote[w]) begin
+        if (slot[w] == SLOT_HALTED || !running_now[w]) n_demote_exit++;
+        else if (in_barrier[w]) n_demote_barrier++;
+        else n_demote_long++;
+      end
+    end
+    for (int unsigned s = 0; s < NUM_SCHED; s++) if (promoted[s] > 1) n_pair++;
+    if (launch_warp != NO_WARP) begin
+      if (exp_direct) n_direct++;
+      else n_queued_launch++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------
+  int seed;
+  int n_missing;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 32'h85EB_CA6B ^ seed;
+    if (rng_state == 0) rng_state = 1;
+    n_checks = 0;
+    n_errors = 0;
+    next_order = 0;
+    launch_warp = NO_WARP;
+    new_phase();
+    reset_world();
+    reset_reference();
+    drive();
+
+    repeat (3) @(posedge clk);
+
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      if (cycle % PHASE_LEN == 0) new_phase();
+      if (cycle == RESET_AT) begin
+        rst_n = 1'b0;
+        reset_world();
+        reset_reference();
+        launch_warp = NO_WARP;
+        drive();
+        @(posedge clk);
+        continue;
+      end
+      rst_n = 1'b1;
+      choose_launch();
+      drive();
+      #1;
+      reference();
+      compare(cycle);
+      @(posedge clk);
+      commit_reference();
+      evolve();
+      commit_launch();
+    end
+
+    // Every feature must have been exercised
+    n_missing = 0;
+    for (int k = 0; k < 3; k++) if (n_class[k] == 0) n_missing++;
+    if (n_pair == 0 || n_direct == 0 || n_queued_launch == 0) n_missing++;
+    if (n_demote_long == 0 || n_demote_barrier == 0 || n_demote_exit == 0) n_missing++;
+
+    $display("promotions aged %0d wake %0d other %0d, pairs %0d", n_class[0], n_class[1],
+             n_class[2], n_pair);
+    $display("launches direct %0d queued %0d, demotions long %0d barrier %0d exit %0d", n_direct,
+             n_queued_launch, n_demote_long, n_demote_barrier, n_demote_exit);
+    if (n_missing != 0) begin
+      $display("%0d coverage goals not reached", n_missing);
+      n_errors++;
+    end
+    $display("tb_mws_pool: %0d schedulers, %0d cycles checked", NUM_SCHED, n_checks);
+    if (n_errors == 0) $display("1 passed, 0 failed");
+    else $display("0 passed, 1 failed");
+    if (n_errors != 0) $fatal(1, "%0d errors", n_errors);
+    $finish;
+  end
+
+endmodule
+
+bind mws_pool_sched mws_pool_checker #(
+    .NUM_SCHED(NUM_SCHED),
+    .SCHED    (SCHED)
+) u_pool_checker (.*);

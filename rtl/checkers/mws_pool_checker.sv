@@ -1,0 +1,197 @@
+// =============================================================================
+// mws_pool_checker.sv
+// Pool slot, demotion and promotion order rules
+// =============================================================================
+
+module mws_pool_checker
+  import mws_pkg::*;
+#(
+    parameter int unsigned NUM_SCHED = 1,
+    parameter int unsigned SCHED     = 0
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                launch_start,
+    input logic [   WARP_W-1:0]                launch_warp,
+    input logic [NUM_WARPS-1:0]                running,
+    input logic [NUM_WARPS-1:0]                barrier,
+    input logic [NUM_WARPS-1:0]                halted,
+    input logic [NUM_WARPS-1:0][NUM_WARPS-1:0] older,
+    input logic [NUM_WARPS-1:0]                head_valid,
+    input logic [NUM_WARPS-1:0]                long_wait,
+    input logic [NUM_WARPS-1:0]                active,
+    input logic [NUM_WARPS-1:0]                demote,
+    input logic [NUM_WARPS-1:0]                candidate,
+    input logic [NUM_WARPS-1:0]                promote,
+    input logic [NUM_WARPS-1:0]                class_aged,
+    input logic [NUM_WARPS-1:0]                class_wake,
+    input logic                                launch_direct,
+    input logic [NUM_WARPS-1:0]                launch_onehot
+);
+
+  localparam int unsigned COUNT_W = $clog2(NUM_WARPS + 1);
+
+  function automatic logic [NUM_WARPS-1:0] owned_warps();
+    logic [NUM_WARPS-1:0] owned;
+    for (int unsigned w = 0; w < NUM_WARPS; w++) begin
+      owned[w] = (NUM_SCHED == 1) || ((w & 1) == SCHED);
+    end
+    return owned;
+  endfunction
+
+  localparam logic [NUM_WARPS-1:0] OWNED = owned_warps();
+
+  // ---------------------------------------------------------------------------
+  // Auxiliary flags
+  // ---------------------------------------------------------------------------
+  logic [  COUNT_W-1:0]      active_count;
+  logic [  COUNT_W-1:0]      promote_count;
+  logic [  COUNT_W-1:0]      candidate_count;
+  logic                      order_violation;
+  logic                      age_conflict;
+  logic                      foreign_warp;
+  logic                      bad_promotion;
+  logic                      launch_owned;
+  logic                      direct_due;
+  logic [NUM_WARPS-1:0][1:0] rank;
+
+  // Promotion classes in order: aged, wake, the rest
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_WARPS; i++) begin
+      rank[i] = class_aged[i] ? 2'd0 : class_wake[i] ? 2'd1 : 2'd2;
+    end
+  end
+
+  always_comb begin
+    active_count    = '0;
+    promote_count   = '0;
+    candidate_count = '0;
+    order_violation = 1'b0;
+    age_conflict    = 1'b0;
+    foreign_warp    = 1'b0;
+    bad_promotion   = 1'b0;
+    launch_owned    = 1'b0;
+    for (int unsigned i = 0; i < NUM_WARPS; i++) begin
+      active_count    = active_count + COUNT_W'(active[i]);
+      promote_count   = promote_count + COUNT_W'(promote[i]);
+      candidate_count = candidate_count + COUNT_W'(candidate[i]);
+      if (!OWNED[i] && (active[i] || candidate[i] || demote[i])) foreign_warp = 1'b1;
+      if (launch_warp == WARP_W'(i) && OWNED[i]) launch_owned = 1'b1;
+      if (promote[i] && (!running[i] || halted[i] || barrier[i] || active[i] ||
+                         (head_valid[i] && long_wait[i]))) begin
+        bad_promotion = 1'b1;
+      end
+      for (int unsigned j = 0; j < NUM_WARPS; j++) begin
+        if (i != j && candidate[i] && candidate[j] && (older[i][j] == older[j][i])) begin
+          age_conflict = 1'b1;
+        end
+        if (promote[i] && candidate[j] && !promote[j]) begin
+          if ((rank[j] < rank[i]) || ((rank[j] == rank[i]) && older[j][i])) begin
+            order_violation = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign direct_due = launch_start && launch_owned && (candidate_count == 0) &&
+      (active_count < COUNT_W'(ACTIVE_SLOTS));
+
+  // ---------------------------------------------------------------------------
+  // Previous cycle
+  // ---------------------------------------------------------------------------
+  logic [NUM_WARPS-1:0] active_prev;
+  logic [NUM_WARPS-1:0] entering_prev;
+  logic [NUM_WARPS-1:0] demote_prev;
+  logic [NUM_WARPS-1:0] gone_prev;
+  logic                 valid_prev;
+  logic                 direct_prev;
+  logic [   WARP_W-1:0] launch_warp_prev;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_prev    <= 1'b0;
+      active_prev   <= '0;
+      entering_prev <= '0;
+      demote_prev   <= '0;
+      gone_prev     <= '0;
+      direct_prev   <= 1'b0;
+    end else begin
+      valid_prev <= 1'b1;
+      active_prev <= active;
+      entering_prev <= promote | (launch_direct ? launch_onehot : '0);
+      demote_prev <= demote;
+      gone_prev <= active & (halted | ~running);
+      direct_prev <= direct_due;
+    end
+  end
+
+  always_ff @(posedge clk) launch_warp_prev <= launch_warp;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  a_slots :
+  assert property (active_count <= COUNT_W'(ACTIVE_SLOTS))
+  else $error("more active warps than slots");
+
+  a_promote_rate :
+  assert property (promote_count <= COUNT_W'(PROMOTE_PER_CYCLE))
+  else $error("too many promotions in one cycle");
+
+  a_promote_used :
+  assert property ((active_count < COUNT_W'(ACTIVE_SLOTS) && candidate_count != 0) |->
+                   promote_count != 0)
+  else $error("free slot left empty while a candidate waits");
+
+  a_promote_pair :
+  assert property ((active_count < COUNT_W'(ACTIVE_SLOTS - 1) && candidate_count > 1) |->
+                   promote_count == COUNT_W'(PROMOTE_PER_CYCLE))
+  else $error("second promotion missed");
+
+  a_promote_order :
+  assert property (!order_violation)
+  else $error("promotion skipped a candidate of higher priority");
+
+  a_promote_legal :
+  assert property (!bad_promotion)
+  else $error("promotion of a warp that is not a candidate");
+
+  a_age_order :
+  assert property (!age_conflict)
+  else $error("age matrix not a strict order among candidates");
+
+  a_owned :
+  assert property (!foreign_warp)
+  else $error("pool holds a warp of the other scheduler");
+
+  a_demote_leaves :
+  assert property (valid_prev |-> !(|(demote_prev & active)))
+  else $error("demoted warp still active");
+
+  a_leaving_halted :
+  assert property (valid_prev |-> !(|(gone_prev & active)))
+  else $error("exited or halted warp kept its slot");
+
+  a_enter :
+  assert property (valid_prev |-> !(|(active & ~active_prev & ~entering_prev)))
+  else $error("warp became active without promotion or launch");
+
+  a_launch_idle :
+  assert property (launch_start |-> !active[launch_warp])
+  else $error("launch of an active warp");
+
+  a_launch_direct :
+  assert property (valid_prev && direct_prev |-> active[launch_warp_prev])
+  else $error("launched warp missed a free slot");
+
+  a_outputs_known :
+  assert property (!$isunknown({active, demote, candidate}))
+  else $error("pool output unknown");
+
+endmodule
