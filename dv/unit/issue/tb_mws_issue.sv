@@ -1,0 +1,721 @@
+// =============================================================================
+// tb_mws_issue.sv
+// Random unit test of the issue stage
+// =============================================================================
+
+module tb_mws_issue
+  import mws_pkg::*;
+#(
+    parameter int unsigned NUM_SCHED = 1,
+    parameter int unsigned CYCLES    = 40000
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  localparam int unsigned NUM_COLL = NUM_SCHED * COLL_PER_SCHED;
+  localparam int unsigned PHASE_LEN = 2000;
+  localparam int unsigned RESET_AT = CYCLES / 2;
+  localparam int unsigned WAIT_LIMIT = 31;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and interfaces
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+  logic issue_en;
+  logic [NUM_WARPS-1:0] ready;
+  logic [NUM_WARPS-1:0] dep_ready_any;
+
+  initial begin
+    clk      = 1'b0;
+    rst_n    = 1'b0;
+    issue_en = 1'b1;
+    forever #5 clk = ~clk;
+  end
+
+  mws_head_if head ();
+  mws_sb_if sb ();
+  mws_pred_if pred ();
+  mws_warp_if warps ();
+  mws_pool_if pool ();
+  mws_coll_if #(.NUM_COLL(NUM_COLL)) coll ();
+  mws_ldtag_if #(.NUM_SCHED(NUM_SCHED)) ldtag ();
+  mws_issue_if #(
+      .NUM_SCHED(NUM_SCHED),
+      .NUM_COLL (NUM_COLL)
+  ) issue ();
+
+  mws_issue #(
+      .NUM_SCHED(NUM_SCHED),
+      .NUM_COLL (NUM_COLL)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .issue_en     (issue_en),
+      .head         (head),
+      .sb           (sb),
+      .pred         (pred),
+      .warps        (warps),
+      .pool         (pool),
+      .coll         (coll),
+      .ldtag        (ldtag),
+      .issue        (issue),
+      .ready        (ready),
+      .dep_ready_any(dep_ready_any)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stimulus state
+  // ---------------------------------------------------------------------------
+  int   rank        [NUM_WARPS];
+  int   next_rank;
+  int   relaunch_in [NUM_WARPS];
+  int   release_in  [NUM_WARPS];
+
+  // Knobs of the current phase, in percent
+  int   pct_free;
+  int   pct_dep;
+  int   pct_tag;
+  int   pct_disable;
+  int   pct_pool;
+
+  // Issue of the previous cycle as the reference saw it
+  bit   last_valid  [NUM_SCHED];
+  int   last_warp   [NUM_SCHED];
+  dec_t last_entry  [NUM_SCHED];
+  bit   last_ends   [NUM_SCHED];
+  int   last_outcome[NUM_SCHED];
+
+  // ---------------------------------------------------------------------------
+  // Reference state
+  // ---------------------------------------------------------------------------
+  int   ref_wait    [NUM_WARPS];
+  bit   ref_hold    [NUM_WARPS];
+  int   ref_greedy  [NUM_SCHED];
+  bit   ref_res     [NUM_SCHED] [4];
+  int   ref_res_warp[NUM_SCHED];
+
+  int   nxt_wait    [NUM_WARPS];
+  bit   nxt_hold    [NUM_WARPS];
+  int   nxt_greedy  [NUM_SCHED];
+  bit   nxt_res     [NUM_SCHED] [4];
+  int   nxt_res_warp[NUM_SCHED];
+
+  localparam int RES_COLL = 0;
+  localparam int RES_SFU = 1;
+  localparam int RES_LSU = 2;
+  localparam int RES_TAG = 3;
+
+  localparam int OUT_COLL = 0;
+  localparam int OUT_ELIDED = 1;
+  localparam int OUT_TAKEN = 2;
+  localparam int OUT_FAULT = 3;
+
+  // Expected values of one cycle
+  bit                     exp_ready    [NUM_WARPS];
+  bit                     exp_dep      [NUM_WARPS];
+  bit                     exp_valid    [NUM_SCHED];
+  int                     exp_warp     [NUM_SCHED];
+  int                     exp_outcome  [NUM_SCHED];
+  fault_e                 exp_code     [NUM_SCHED];
+  logic   [NUM_LANES-1:0] exp_mask     [NUM_SCHED];
+  int                     exp_coll     [NUM_SCHED];
+  stall_e                 exp_stall    [NUM_SCHED];
+
+  // ---------------------------------------------------------------------------
+  // Coverage and results
+  // ---------------------------------------------------------------------------
+  int                     n_checks;
+  int                     n_errors;
+  int                     n_outcome    [        4];
+  int                     n_stall      [        8];
+  int                     n_override;
+  int                     n_greedy;
+  int                     n_res        [        4];
+  int                     n_divergent;
+  int                     n_hold_block;
+
+  function automatic int sched_of(int w);
+    return (NUM_SCHED == 1) ? 0 : (w % NUM_SCHED);
+  endfunction
+
+  function automatic bit chance(int pct);
+    return int'($urandom_range(99)) < pct;
+  endfunction
+
+  function automatic bit is_older(int a, int b);
+    return rank[a] < rank[b];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Random head entry
+  // ---------------------------------------------------------------------------
+  function automatic dec_t random_entry();
+    dec_t e;
+    int   kind;
+    e            = '0;
+    e.pc         = PC_W'($urandom);
+    e.imm        = IMM_W'($urandom);
+    e.guard_en   = 1'($urandom);
+    e.guard_neg  = 1'($urandom);
+    e.guard_pred = PREG_W'($urandom);
+    e.dst        = VREG_W'($urandom);
+    e.src        = (NUM_SRCS * VREG_W)'({$urandom, $urandom});
+    e.fault      = FAULT_NONE;
+    kind         = $urandom_range(99);
+    if (kind < 35) begin
+      e.opcode = OP_IADD;
+      e.iclass = CLASS_ALU;
+      e.pipe   = PIPE_ALU;
+      e.src_en = 3'b011;
+      e.dst_en = 1'b1;
+    end else if (kind < 45) begin
+      e.opcode   = OP_ISETP;
+      e.iclass   = CLASS_CMP;
+      e.pipe     = PIPE_ALU;
+      e.src_en   = 3'b011;
+      e.dst_pred = 1'b1;
+    end else if (kind < 57) begin
+      e.opcode = OP_RCP;
+      e.iclass = CLASS_SFU;
+      e.pipe   = PIPE_SFU;
+      e.src_en = 3'b001;
+      e.dst_en = 1'b1;
+    end else if (kind < 69) begin
+      e.opcode = OP_LD;
+      e.iclass = CLASS_LOAD;
+      e.pipe   = PIPE_LSU;
+      e.src_en = 3'b001;
+      e.dst_en = 1'b1;
+    end else if (kind < 77) begin
+      e.opcode = OP_ST;
+      e.iclass = CLASS_STORE;
+      e.pipe   = PIPE_LSU;
+      e.src_en = 3'b011;
+    end else if (kind < 94) begin
+      e.iclass = CLASS_CTRL;
+      e.pipe   = PIPE_NONE;
+      e.ctrl   = ctrl_e'($urandom_range(3));
+      e.opcode = {6'd0, e.ctrl};
+    end else begin
+      e.opcode = 8'hEE;
+      e.iclass = CLASS_ALU;
+      e.pipe   = PIPE_NONE;
+      e.fault  = chance(50) ? FAULT_ILLEGAL : FAULT_FETCH;
+    end
+    return e;
+  endfunction
+
+  function automatic logic [NUM_LANES-1:0] random_guard(logic [NUM_LANES-1:0] launch);
+    int                   kind;
+    logic [NUM_LANES-1:0] mask;
+    kind = $urandom_range(99);
+    if (kind < 15) return '0;
+    if (kind < 80) return launch;
+    mask = NUM_LANES'($urandom) & launch;
+    return (mask == '0) ? launch : mask;
+  endfunction
+
+  task automatic new_head(int w);
+    head.entry[w]      = random_entry();
+    head.valid[w]      = 1'b1;
+    pred.guard_mask[w] = random_guard(pred.launch_mask[w]);
+    sb.dep_ready[w]    = chance(pct_dep);
+    sb.guard_ready[w]  = sb.dep_ready[w] || chance(50);
+    sb.long_wait[w]    = !sb.dep_ready[w] && chance(30);
+    sb.fwd[w]          = NUM_SRCS'($urandom);
+    sb.fwd_tag[w]      = (NUM_SRCS * ALU_TAG_W)'($urandom);
+    sb.chain[w]        = 1'($urandom);
+    sb.chain_tag[w]    = ALU_TAG_W'($urandom);
+    coll.warp_long[w]  = chance(5);
+  endtask
+
+  task automatic launch_warp(int w);
+    rank[w]             = next_rank;
+    next_rank           = next_rank + 1;
+    warps.running[w]    = 1'b1;
+    warps.barrier[w]    = 1'b0;
+    pred.launch_mask[w] = chance(80) ? '1 : NUM_LANES'($urandom | 1);
+    new_head(w);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  task automatic start_world();
+    int order[NUM_WARPS];
+    for (int w = 0; w < NUM_WARPS; w++) order[w] = w;
+    order.shuffle();
+    next_rank = 0;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      pool.active[w] = 1'b0;
+      pool.demote[w] = 1'b0;
+      relaunch_in[w] = 0;
+      release_in[w]  = 0;
+    end
+    for (int k = 0; k < NUM_WARPS; k++) launch_warp(order[k]);
+    for (int s = 0; s < NUM_SCHED; s++) last_valid[s] = 1'b0;
+  endtask
+
+  task automatic new_phase();
+    pct_free    = $urandom_range(10, 90);
+    pct_dep     = $urandom_range(10, 90);
+    pct_tag     = $urandom_range(20, 100);
+    pct_disable = chance(30) ? 3 : 0;
+    pct_pool    = $urandom_range(1, 6);
+  endtask
+
+  function automatic int active_count(int s);
+    int n = 0;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      if (sched_of(w) == s && pool.active[w]) n++;
+    end
+    return n;
+  endfunction
+
+  task automatic evolve();
+    // Reaction to last cycle's issue
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      if (last_valid[s]) begin
+        automatic int w = last_warp[s];
+        automatic bit is_bra = last_outcome[s] == OUT_TAKEN && last_entry[s].ctrl == CTRL_BRA;
+        if (last_ends[s] && chance(70)) begin
+          if (last_outcome[s] == OUT_TAKEN && last_entry[s].ctrl == CTRL_BAR) begin
+            warps.barrier[w] = 1'b1;
+            release_in[w]    = $urandom_range(3, 40);
+          end else begin
+            warps.running[w] = 1'b0;
+            relaunch_in[w]   = $urandom_range(3, 60);
+          end
+        end
+        if (is_bra || chance(30)) head.valid[w] = 1'b0;
+        else new_head(w);
+      end
+    end
+
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      // Pool membership, with a demote pulse one cycle ahead of leaving
+      if (pool.demote[w]) begin
+        pool.active[w] = 1'b0;
+        pool.demote[w] = 1'b0;
+      end else if (pool.active[w] && chance(pct_pool)) begin
+        pool.demote[w] = 1'b1;
+      end else if (!pool.active[w] && chance(
+              pct_pool * 3
+          ) && active_count(
+              sched_of(w)
+          ) < ACTIVE_SLOTS) begin
+        pool.active[w] = 1'b1;
+      end
+
+      // Lifecycle
+      if (!warps.running[w]) begin
+        if (relaunch_in[w] > 0) relaunch_in[w]--;
+        else launch_warp(w);
+      end else if (warps.barrier[w]) begin
+        if (release_in[w] > 0) release_in[w]--;
+        else warps.barrier[w] = 1'b0;
+      end
+
+      // Heads and hazards
+      if (!head.valid[w]) begin
+        if (chance(40)) new_head(w);
+      end else begin
+        if (!sb.dep_ready[w] && chance(15)) begin
+          sb.dep_ready[w]   = 1'b1;
+          sb.guard_ready[w] = 1'b1;
+          sb.long_wait[w]   = 1'b0;
+        end else if (sb.dep_ready[w] && chance(2)) begin
+          sb.dep_ready[w] = 1'b0;
+        end
+        if (!sb.guard_ready[w] && chance(20)) sb.guard_ready[w] = 1'b1;
+        if (coll.warp_long[w] && chance(25)) coll.warp_long[w] = 1'b0;
+      end
+    end
+
+    // Collectors and tags
+    for (int c = 0; c < NUM_COLL; c++) begin
+      coll.free[c]      = chance(pct_free);
+      coll.holds_sfu[c] = !coll.free[c] && chance(35);
+      coll.holds_lsu[c] = !coll.free[c] && !coll.holds_sfu[c] && chance(45);
+      coll.conflict[c]  = !coll.free[c] && chance(30);
+    end
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      ldtag.avail[s] = chance(pct_tag);
+      ldtag.tag[s]   = LOAD_TAG_W'($urandom);
+    end
+
+    if (!issue_en) issue_en = chance(30);
+    else issue_en = !chance(pct_disable);
+
+    for (int i = 0; i < NUM_WARPS; i++) begin
+      for (int j = 0; j < NUM_WARPS; j++) warps.older[i][j] = (i != j) && is_older(i, j);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+  function automatic int lowest_free(int s);
+    for (int k = 0; k < COLL_PER_SCHED; k++) begin
+      if (coll.free[s*COLL_PER_SCHED+k]) return s * COLL_PER_SCHED + k;
+    end
+    return -1;
+  endfunction
+
+  function automatic int count_bits(int s, bit sfu);
+    int n = 0;
+    for (int k = 0; k < COLL_PER_SCHED; k++) begin
+      if (sfu ? coll.holds_sfu[s*COLL_PER_SCHED+k] : coll.holds_lsu[s*COLL_PER_SCHED+k]) n++;
+    end
+    return n;
+  endfunction
+
+  // Which structural resources the head lacks, as a RES_* bit set
+  function automatic int lacking(int w);
+    dec_t e = head.entry[w];
+    int   s = sched_of(w);
+    int   need = 0;
+    if (lowest_free(s) < 0) need |= 1 << RES_COLL;
+    if (e.pipe == PIPE_SFU && count_bits(s, 1) >= COLL_SFU_QUOTA) need |= 1 << RES_SFU;
+    if (e.pipe == PIPE_LSU && count_bits(s, 0) >= COLL_LSU_QUOTA) need |= 1 << RES_LSU;
+    if (e.iclass == CLASS_LOAD && !ldtag.avail[s]) need |= 1 << RES_TAG;
+    return need;
+  endfunction
+
+  function automatic bit collector_bound(int w);
+    dec_t e = head.entry[w];
+    return e.fault == FAULT_NONE && e.iclass != CLASS_CTRL && pred.guard_mask[w] != '0;
+  endfunction
+
+  function automatic bit uses_reserved(int w);
+    dec_t e = head.entry[w];
+    int   s = sched_of(w);
+    if (!collector_bound(w) || ref_res_warp[s] == w) return 1'b0;
+    if (ref_res[s][RES_COLL]) return 1'b1;
+    if (ref_res[s][RES_SFU] && e.pipe == PIPE_SFU) return 1'b1;
+    if (ref_res[s][RES_LSU] && e.pipe == PIPE_LSU) return 1'b1;
+    if (ref_res[s][RES_TAG] && e.iclass == CLASS_LOAD) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit unblocked(int w);
+    return pool.active[w] && head.valid[w] && warps.running[w] && !warps.barrier[w] && !ref_hold[w];
+  endfunction
+
+  function automatic bit deps_met(int w);
+    dec_t e = head.entry[w];
+    if (e.fault != FAULT_NONE) return 1'b1;
+    if (e.iclass == CLASS_CTRL || pred.guard_mask[w] == '0) return sb.guard_ready[w];
+    return sb.dep_ready[w] && !coll.warp_long[w];
+  endfunction
+
+  // Longest wait first, then launch age
+  function automatic bit ranks_before(int a, int b);
+    if (ref_wait[a] != ref_wait[b]) return ref_wait[a] > ref_wait[b];
+    return is_older(a, b);
+  endfunction
+
+  task automatic reference();
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      exp_dep[w] = unblocked(w) && deps_met(w);
+      exp_ready[w] = issue_en && exp_dep[w] && !(collector_bound(w) && lacking(w) != 0) &&
+          !uses_reserved(w);
+      nxt_wait[w] = ref_wait[w];
+      nxt_hold[w] = 1'b0;
+    end
+
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      automatic int pick = -1;
+      automatic int top = -1;
+      automatic int starving = -1;
+      automatic int oldest = -1;
+
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        if (sched_of(w) != s) continue;
+        if (exp_ready[w] && ref_wait[w] >= STARVE_CYCLES) begin
+          if (starving < 0 || ranks_before(w, starving)) starving = w;
+        end
+        if (exp_dep[w] && ref_wait[w] >= STARVE_CYCLES) begin
+          if (top < 0 || ranks_before(w, top)) top = w;
+        end
+        if (exp_ready[w]) begin
+          if (oldest < 0 || is_older(w, oldest)) oldest = w;
+        end
+      end
+
+      if (starving >= 0) begin
+        pick = starving;
+        n_override++;
+      end else if (ref_greedy[s] >= 0 && exp_ready[ref_greedy[s]]) begin
+        pick = ref_greedy[s];
+        n_greedy++;
+      end else begin
+        pick = oldest;
+      end
+
+      // Outcome
+      exp_valid[s] = pick >= 0;
+      exp_warp[s]  = pick;
+      exp_code[s]  = FAULT_NONE;
+      exp_coll[s]  = lowest_free(s);
+      if (pick >= 0) begin
+        automatic dec_t e = head.entry[pick];
+        automatic logic [NUM_LANES-1:0] g = pred.guard_mask[pick];
+        automatic logic [NUM_LANES-1:0] l = pred.launch_mask[pick];
+        exp_mask[s] = g;
+        if (e.fault != FAULT_NONE) begin
+          exp_outcome[s] = OUT_FAULT;
+          exp_code[s]    = e.fault;
+          exp_mask[s]    = l;
+        end else if (g == '0) begin
+          exp_outcome[s] = OUT_ELIDED;
+        end else if (e.iclass == CLASS_CTRL) begin
+          if (e.ctrl == CTRL_NOP || g == l) begin
+            exp_outcome[s] = OUT_TAKEN;
+          end else begin
+            exp_outcome[s] = OUT_FAULT;
+            exp_code[s]    = FAULT_DIVERGENT;
+            n_divergent++;
+          end
+        end else begin
+          exp_outcome[s] = OUT_COLL;
+        end
+        nxt_hold[pick] = exp_outcome[s] == OUT_FAULT ||
+            (exp_outcome[s] == OUT_TAKEN && (e.ctrl == CTRL_EXIT || e.ctrl == CTRL_BAR));
+      end
+
+      // Stall cause
+      begin
+        automatic bit bank = 1'b0;
+        automatic bit short_res = 1'b0;
+        automatic bit dep_short = 1'b0;
+        automatic bit dep_long = 1'b0;
+        automatic bit at_barrier = 1'b0;
+        automatic bit empty = 1'b0;
+        automatic bit conflict = 1'b0;
+        for (int k = 0; k < COLL_PER_SCHED; k++) begin
+          if (coll.conflict[s*COLL_PER_SCHED+k]) conflict = 1'b1;
+        end
+        for (int w = 0; w < NUM_WARPS; w++) begin
+          if (sched_of(w) != s) continue;
+          if (exp_dep[w] && collector_bound(w)) begin
+            if (lacking(w) == (1 << RES_COLL)) bank = 1'b1;
+            if (lacking(w) != 0 || uses_reserved(w)) short_res = 1'b1;
+          end
+          if (unblocked(w) && !deps_met(w)) begin
+            if (collector_bound(w) && !sb.dep_ready[w] && sb.long_wait[w]) dep_long = 1'b1;
+            else dep_short = 1'b1;
+          end
+          if (pool.demote[w] && warps.running[w] && !warps.barrier[w]) dep_long = 1'b1;
+          if (warps.running[w] && warps.barrier[w]) at_barrier = 1'b1;
+          if (pool.active[w] && warps.running[w] && !warps.barrier[w] &&
+              (!head.valid[w] || ref_hold[w]))
+            empty = 1'b1;
+        end
+        if (!issue_en) exp_stall[s] = STALL_NO_WARP;
+        else if (pick >= 0 && exp_outcome[s] != OUT_FAULT) exp_stall[s] = STALL_NONE;
+        else if (bank && conflict) exp_stall[s] = STALL_BANK;
+        else if (short_res) exp_stall[s] = STALL_COLLECTOR;
+        else if (dep_short) exp_stall[s] = STALL_SHORT;
+        else if (dep_long) exp_stall[s] = STALL_LONG;
+        else if (at_barrier) exp_stall[s] = STALL_BARRIER;
+        else if (empty) exp_stall[s] = STALL_EMPTY;
+        else exp_stall[s] = STALL_NO_WARP;
+      end
+
+      // Reservation for the longest-waiting starving warp
+      for (int r = 0; r < 4; r++) nxt_res[s][r] = 1'b0;
+      nxt_res_warp[s] = -1;
+      if (top >= 0 && collector_bound(top) && lacking(top) != 0) begin
+        automatic int need = lacking(top);
+        for (int r = 0; r < 4; r++) nxt_res[s][r] = need[r];
+        nxt_res_warp[s] = top;
+      end
+
+      // Greedy and wait counters
+      nxt_greedy[s] = (pick >= 0) ? pick : ref_greedy[s];
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        if (sched_of(w) != s) continue;
+        if (w == pick || !pool.active[w] || pool.demote[w]) nxt_wait[w] = 0;
+        else if (exp_dep[w] && ref_wait[w] < WAIT_LIMIT) nxt_wait[w] = ref_wait[w] + 1;
+      end
+    end
+  endtask
+
+  task automatic reset_reference();
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      ref_wait[w] = 0;
+      ref_hold[w] = 1'b0;
+    end
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      ref_greedy[s]   = -1;
+      ref_res_warp[s] = -1;
+      for (int r = 0; r < 4; r++) ref_res[s][r] = 1'b0;
+    end
+  endtask
+
+  task automatic commit_reference();
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      ref_wait[w] = nxt_wait[w];
+      ref_hold[w] = nxt_hold[w];
+    end
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      ref_greedy[s]   = nxt_greedy[s];
+      ref_res_warp[s] = nxt_res_warp[s];
+      for (int r = 0; r < 4; r++) begin
+        ref_res[s][r] = nxt_res[s][r];
+        if (nxt_res[s][r]) n_res[r]++;
+      end
+      last_valid[s] = exp_valid[s];
+      if (exp_valid[s]) begin
+        last_warp[s]    = exp_warp[s];
+        last_entry[s]   = head.entry[exp_warp[s]];
+        last_outcome[s] = exp_outcome[s];
+        last_ends[s]    = nxt_hold[exp_warp[s]];
+        n_outcome[exp_outcome[s]]++;
+      end
+      n_stall[int'(exp_stall[s])]++;
+    end
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      if (ref_hold[w] && pool.active[w] && head.valid[w]) n_hold_block++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Comparison
+  // ---------------------------------------------------------------------------
+  task automatic fail(int cycle, string what);
+    n_errors++;
+    if (n_errors <= 20) $display("cycle %0d: mismatch: %s", cycle, what);
+  endtask
+
+  task automatic compare(int cycle);
+    n_checks++;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      if (ready[w] !== exp_ready[w])
+        fail(cycle, $sformatf("ready[%0d] %b, expected %b", w, ready[w], exp_ready[w]));
+      if (dep_ready_any[w] !== exp_dep[w])
+        fail(cycle, $sformatf("dep_ready_any[%0d] %b, expected %b", w, dep_ready_any[w], exp_dep[w]
+             ));
+    end
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      if (issue.stall[s] !== exp_stall[s])
+        fail(cycle, $sformatf(
+             "stall[%0d] %s, expected %s", s, issue.stall[s].name(), exp_stall[s].name()));
+      if (issue.valid[s] !== exp_valid[s]) begin
+        fail(cycle, $sformatf(
+             "valid[%0d] %b, expected %b (warp %0d)", s, issue.valid[s], exp_valid[s], exp_warp[s]
+             ));
+        continue;
+      end
+      if (!exp_valid[s]) begin
+        if ({issue.to_coll[s], issue.elided[s], issue.taken[s], issue.fault[s]} !== 4'b0)
+          fail(cycle, $sformatf("outcome flags set without issue on %0d", s));
+        continue;
+      end
+      if (int'(issue.warp[s]) != exp_warp[s])
+        fail(cycle, $sformatf("warp[%0d] %0d, expected %0d", s, issue.warp[s], exp_warp[s]));
+      if (issue.entry[s] !== head.entry[exp_warp[s]])
+        fail(cycle, $sformatf("entry[%0d] differs from the head of warp %0d", s, exp_warp[s]));
+      if (issue.mask[s] !== exp_mask[s])
+        fail(cycle, $sformatf("mask[%0d] %h, expected %h", s, issue.mask[s], exp_mask[s]));
+      if ({issue.to_coll[s], issue.elided[s], issue.taken[s], issue.fault[s]} !==
+          4'(1 << (3 - exp_outcome[s])))
+        fail(cycle, $sformatf(
+             "outcome[%0d] %b, expected %0d",
+             s,
+             {
+               issue.to_coll[s], issue.elided[s], issue.taken[s], issue.fault[s]
+             },
+             exp_outcome[s]
+             ));
+      if (exp_outcome[s] == OUT_FAULT && issue.fault_code[s] !== exp_code[s])
+        fail(cycle, $sformatf(
+             "fault_code[%0d] %s, expected %s", s, issue.fault_code[s].name(), exp_code[s].name()));
+      if (exp_outcome[s] == OUT_COLL) begin
+        automatic int w = exp_warp[s];
+        if (int'(issue.coll[s]) != exp_coll[s])
+          fail(cycle, $sformatf("coll[%0d] %0d, expected %0d", s, issue.coll[s], exp_coll[s]));
+        if (issue.fwd[s] !== sb.fwd[w] || issue.fwd_tag[s] !== sb.fwd_tag[w])
+          fail(cycle, $sformatf("forwarding of warp %0d", w));
+        if (issue.chain[s] !== sb.chain[w] || (sb.chain[w] && issue.chain_tag[s] !== sb.chain_tag[w]))
+          fail(cycle, $sformatf("chain of warp %0d", w));
+        if (head.entry[w].iclass == CLASS_LOAD && issue.load_tag[s] !== ldtag.tag[s])
+          fail(cycle, $sformatf("load tag of warp %0d", w));
+      end else if (issue.chain[s] !== 1'b0) begin
+        fail(cycle, $sformatf("chain opened by a non-collector outcome on %0d", s));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------
+  int seed;
+  int n_missing;
+
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    n_checks = 0;
+    n_errors = 0;
+    new_phase();
+    start_world();
+    reset_reference();
+    evolve();
+
+    repeat (3) @(posedge clk);
+
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      if (cycle % PHASE_LEN == 0) new_phase();
+      evolve();
+      #1;
+      if (cycle == RESET_AT) begin
+        rst_n = 1'b0;
+        reset_reference();
+        for (int s = 0; s < NUM_SCHED; s++) last_valid[s] = 1'b0;
+        @(posedge clk);
+        continue;
+      end
+      rst_n = 1'b1;
+      reference();
+      compare(cycle);
+      @(posedge clk);
+      commit_reference();
+    end
+
+    // Every feature must have been exercised
+    n_missing = 0;
+    for (int k = 0; k < 4; k++) if (n_outcome[k] == 0) n_missing++;
+    for (int k = 0; k < 8; k++) if (n_stall[k] == 0) n_missing++;
+    for (int k = 0; k < 4; k++) if (n_res[k] == 0) n_missing++;
+    if (n_override == 0 || n_greedy == 0 || n_divergent == 0 || n_hold_block == 0) n_missing++;
+
+    $display("outcomes coll %0d elided %0d taken %0d fault %0d (divergent %0d)", n_outcome[0],
+             n_outcome[1], n_outcome[2], n_outcome[3], n_divergent);
+    $display(
+        "stalls none %0d bank %0d coll %0d short %0d long %0d barrier %0d empty %0d nowarp %0d",
+        n_stall[0], n_stall[1], n_stall[2], n_stall[3], n_stall[4], n_stall[5], n_stall[6],
+        n_stall[7]);
+    $display("override %0d greedy %0d hold %0d reserve coll %0d sfu %0d lsu %0d tag %0d",
+             n_override, n_greedy, n_hold_block, n_res[0], n_res[1], n_res[2], n_res[3]);
+    if (n_missing != 0) begin
+      $display("%0d coverage goals not reached", n_missing);
+      n_errors++;
+    end
+    $display("tb_mws_issue: %0d schedulers, %0d cycles checked", NUM_SCHED, n_checks);
+    if (n_errors == 0) $display("1 passed, 0 failed");
+    else $display("0 passed, 1 failed");
+    if (n_errors != 0) $fatal(1, "%0d errors", n_errors);
+    $finish;
+  end
+
+endmodule
+
+bind mws_issue_sched mws_issue_checker #(
+    .NUM_SCHED(NUM_SCHED),
+    .NUM_COLL (NUM_COLL),
+    .SCHED    (SCHED)
+) u_issue_checker (.*);

@@ -1,0 +1,184 @@
+// =============================================================================
+// mws_issue_checker.sv
+// Assertions on one issue scheduler
+// =============================================================================
+
+module mws_issue_checker
+  import mws_pkg::*;
+#(
+    parameter  int unsigned NUM_SCHED   = 1,
+    parameter  int unsigned NUM_COLL    = 4,
+    parameter  int unsigned SCHED       = 0,
+    localparam int unsigned LOCAL_WARPS = NUM_WARPS / NUM_SCHED,
+    localparam int unsigned COLL_W      = $clog2(NUM_COLL)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic issue_en,
+
+    input logic [   LOCAL_WARPS-1:0] head_valid,
+    input logic [   LOCAL_WARPS-1:0] active,
+    input logic [   LOCAL_WARPS-1:0] ready,
+    input logic [   LOCAL_WARPS-1:0] dep_ready_any,
+    input logic [   LOCAL_WARPS-1:0] pick,
+    input logic [   LOCAL_WARPS-1:0] starving,
+    input logic [   LOCAL_WARPS-1:0] last_q,
+    input logic [COLL_PER_SCHED-1:0] coll_free,
+    input logic [COLL_PER_SCHED-1:0] coll_sfu,
+    input logic [COLL_PER_SCHED-1:0] coll_lsu,
+    input logic                      tag_avail,
+
+    input logic                   issue_valid,
+    input logic   [   WARP_W-1:0] issue_warp,
+    // Only the class fields of the entry are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input dec_t                   issue_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic   [NUM_LANES-1:0] issue_mask,
+    input logic                   issue_to_coll,
+    input logic                   issue_elided,
+    input logic                   issue_taken,
+    input logic                   issue_fault,
+    input fault_e                 issue_fault_code,
+    input logic   [   COLL_W-1:0] issue_coll,
+    input stall_e                 issue_stall
+);
+
+  localparam int unsigned COLL_BASE = SCHED * COLL_PER_SCHED;
+  localparam int unsigned LOCAL_COLL_W = $clog2(COLL_PER_SCHED);
+  localparam int unsigned READY_BOUND = 16;
+  localparam int unsigned AGE_W = $clog2(READY_BOUND + 1);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Selection
+  // ---------------------------------------------------------------------------
+  a_pick_onehot :
+  assert property ($onehot0(pick))
+  else $error("issue %0d: more than one warp selected", SCHED);
+
+  a_issue_is_pick :
+  assert property (issue_valid == (pick != '0))
+  else $error("issue %0d: valid does not match the selection", SCHED);
+
+  a_issued_ready :
+  assert property (issue_valid |-> (pick & ready) == pick)
+  else $error("issue %0d: warp %0d issued while not ready", SCHED, issue_warp);
+
+  a_ready_active :
+  assert property ((ready & ~(active & head_valid & dep_ready_any)) == '0)
+  else $error("issue %0d: ready warp without an active head", SCHED);
+
+  a_issue_disabled :
+  assert property (!issue_en |-> !issue_valid && issue_stall == STALL_NO_WARP)
+  else $error("issue %0d: issue while disabled", SCHED);
+
+  a_warp_owned :
+  assert property (issue_valid && NUM_SCHED > 1 |-> issue_warp[0] == SCHED[0])
+  else $error("issue %0d: warp %0d belongs to the other scheduler", SCHED, issue_warp);
+
+  // Greedy warp keeps the slot unless a starving warp is ready
+  a_greedy :
+  assert property ((last_q & ready) != '0 && (starving & ready) == '0 |-> pick == (last_q & ready))
+  else $error("issue %0d: greedy warp lost without a starving warp", SCHED);
+
+  a_starving_first :
+  assert property ((starving & ready) != '0 |-> (pick & starving) != '0)
+  else $error("issue %0d: starving warp overridden", SCHED);
+
+  // ---------------------------------------------------------------------------
+  // Outcome
+  // ---------------------------------------------------------------------------
+  a_outcome_onehot :
+  assert property (issue_valid |-> $onehot({issue_to_coll, issue_elided, issue_taken, issue_fault}))
+  else $error("issue %0d: outcome flags not one-hot", SCHED);
+
+  a_outcome_idle :
+  assert property (!issue_valid |-> !(issue_to_coll || issue_elided || issue_taken || issue_fault))
+  else $error("issue %0d: outcome without issue", SCHED);
+
+  a_fault_code :
+  assert property (issue_valid |-> issue_fault == (issue_fault_code != FAULT_NONE))
+  else $error("issue %0d: fault flag and code disagree", SCHED);
+
+  a_elided_mask :
+  assert property (issue_elided |-> issue_mask == '0)
+  else $error("issue %0d: elided with a nonzero guard mask", SCHED);
+
+  a_taken_ctrl :
+  assert property (issue_taken |-> issue_entry.iclass == CLASS_CTRL)
+  else $error("issue %0d: taken outcome for a non-control entry", SCHED);
+
+  a_stall_none :
+  assert property (issue_en |-> (issue_stall == STALL_NONE) == (issue_valid && !issue_fault))
+  else $error("issue %0d: stall cause in an issue cycle", SCHED);
+
+  // ---------------------------------------------------------------------------
+  // Resources
+  // ---------------------------------------------------------------------------
+  a_coll_owned :
+  assert property (issue_to_coll |-> (int'(issue_coll) >> LOCAL_COLL_W) == int'(SCHED))
+  else $error("issue %0d: collector %0d of another scheduler", SCHED, issue_coll);
+
+  a_coll_free :
+  assert property (issue_to_coll |-> coll_free[LOCAL_COLL_W'(issue_coll-COLL_W'(COLL_BASE))])
+  else $error("issue %0d: collector %0d not free", SCHED, issue_coll);
+
+  a_sfu_quota :
+  assert property (issue_to_coll && issue_entry.pipe == PIPE_SFU |-> $countones(
+      coll_sfu
+  ) < COLL_SFU_QUOTA)
+  else $error("issue %0d: SFU quota exceeded", SCHED);
+
+  a_lsu_quota :
+  assert property (issue_to_coll && issue_entry.pipe == PIPE_LSU |-> $countones(
+      coll_lsu
+  ) < COLL_LSU_QUOTA)
+  else $error("issue %0d: LSU quota exceeded", SCHED);
+
+  a_load_tag :
+  assert property (issue_to_coll && issue_entry.iclass == CLASS_LOAD |-> tag_avail)
+  else $error("issue %0d: load issued without a tag", SCHED);
+
+  // ---------------------------------------------------------------------------
+  // Control outcome hold
+  // ---------------------------------------------------------------------------
+  logic ends_warp;
+
+  assign ends_warp = issue_fault ||
+      (issue_taken && (issue_entry.ctrl == CTRL_EXIT || issue_entry.ctrl == CTRL_BAR));
+
+  a_hold_after_end :
+  assert property (ends_warp |=> !(issue_valid && issue_warp == $past(issue_warp)))
+  else $error("issue %0d: warp %0d issued right after exit, barrier or fault", SCHED, issue_warp);
+
+  // ---------------------------------------------------------------------------
+  // Ready warps issue within the bound
+  // ---------------------------------------------------------------------------
+  logic [LOCAL_WARPS-1:0][AGE_W-1:0] ready_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_age <= '0;
+    end else begin
+      for (int i = 0; i < LOCAL_WARPS; i++) begin
+        if (ready[i] && !pick[i] && ready_age[i] < AGE_W'(READY_BOUND)) begin
+          ready_age[i] <= ready_age[i] + 1'b1;
+        end else if (!ready[i] || pick[i]) begin
+          ready_age[i] <= '0;
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < LOCAL_WARPS; i++) begin : g_bound
+    a_ready_bound :
+    assert property (ready[i] |-> pick[i] || ready_age[i] < AGE_W'(READY_BOUND - 1))
+    else $error("issue %0d: local warp %0d ready for %0d cycles", SCHED, i, READY_BOUND);
+  end
+
+endmodule

@@ -1,0 +1,381 @@
+// =============================================================================
+// mws_issue_sched.sv
+// One scheduler: warp readiness, selection and issue outcome
+// =============================================================================
+
+module mws_issue_sched
+  import mws_pkg::*;
+#(
+    parameter  int unsigned NUM_SCHED   = 1,
+    parameter  int unsigned NUM_COLL    = 4,
+    parameter  int unsigned SCHED       = 0,
+    localparam int unsigned LOCAL_WARPS = NUM_WARPS / NUM_SCHED,
+    localparam int unsigned COLL_W      = $clog2(NUM_COLL)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic issue_en,
+
+    // Heads and hazards
+    input logic [LOCAL_WARPS-1:0]                               head_valid,
+    input dec_t [LOCAL_WARPS-1:0]                               head_entry,
+    input logic [LOCAL_WARPS-1:0]                               dep_ready,
+    input logic [LOCAL_WARPS-1:0]                               guard_ready,
+    input logic [LOCAL_WARPS-1:0]                               long_wait,
+    input logic [LOCAL_WARPS-1:0][ NUM_SRCS-1:0]                sb_fwd,
+    input logic [LOCAL_WARPS-1:0][ NUM_SRCS-1:0][ALU_TAG_W-1:0] sb_fwd_tag,
+    input logic [LOCAL_WARPS-1:0]                               sb_chain,
+    input logic [LOCAL_WARPS-1:0][ALU_TAG_W-1:0]                sb_chain_tag,
+    input logic [LOCAL_WARPS-1:0][NUM_LANES-1:0]                guard_mask,
+    input logic [LOCAL_WARPS-1:0][NUM_LANES-1:0]                launch_mask,
+
+    // Lifecycle and pool
+    input logic [LOCAL_WARPS-1:0]                  running,
+    input logic [LOCAL_WARPS-1:0]                  barrier,
+    input logic [LOCAL_WARPS-1:0][LOCAL_WARPS-1:0] older,
+    input logic [LOCAL_WARPS-1:0]                  active,
+    input logic [LOCAL_WARPS-1:0]                  demote,
+
+    // Collectors of this scheduler and load tags
+    input logic [COLL_PER_SCHED-1:0] coll_free,
+    input logic [COLL_PER_SCHED-1:0] coll_sfu,
+    input logic [COLL_PER_SCHED-1:0] coll_lsu,
+    input logic [COLL_PER_SCHED-1:0] coll_conflict,
+    input logic [   LOCAL_WARPS-1:0] warp_long,
+    input logic                      tag_avail,
+    input logic [    LOAD_TAG_W-1:0] tag,
+
+    // Issue
+    output logic                                   issue_valid,
+    output logic   [    WARP_W-1:0]                issue_warp,
+    output dec_t                                   issue_entry,
+    output logic   [ NUM_LANES-1:0]                issue_mask,
+    output logic                                   issue_to_coll,
+    output logic                                   issue_elided,
+    output logic                                   issue_taken,
+    output logic                                   issue_fault,
+    output fault_e                                 issue_fault_code,
+    output logic   [    COLL_W-1:0]                issue_coll,
+    output logic   [  NUM_SRCS-1:0]                issue_fwd,
+    output logic   [  NUM_SRCS-1:0][ALU_TAG_W-1:0] issue_fwd_tag,
+    output logic   [LOAD_TAG_W-1:0]                issue_load_tag,
+    output logic                                   issue_chain,
+    output logic   [ ALU_TAG_W-1:0]                issue_chain_tag,
+    output stall_e                                 issue_stall,
+
+    // Status
+    output logic [LOCAL_WARPS-1:0] ready,
+    output logic [LOCAL_WARPS-1:0] dep_ready_any
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  localparam int unsigned WAIT_W = 5;
+  localparam int unsigned COUNT_W = $clog2(COLL_PER_SCHED + 1);
+  localparam int unsigned COLL_BASE = SCHED * COLL_PER_SCHED;
+
+  localparam logic [WAIT_W-1:0] WAIT_MAX = '1;
+  localparam logic [WAIT_W-1:0] WAIT_STARVE = WAIT_W'(STARVE_CYCLES);
+
+  typedef struct packed {
+    logic coll;
+    logic sfu;
+    logic lsu;
+    logic tag;
+  } reserve_t;
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  logic     [LOCAL_WARPS-1:0]             last_q;
+  logic     [LOCAL_WARPS-1:0]             hold_q;
+  logic     [LOCAL_WARPS-1:0][WAIT_W-1:0] wait_q;
+  reserve_t                               reserve_q;
+  logic     [LOCAL_WARPS-1:0]             reserve_warp_q;
+
+  // ---------------------------------------------------------------------------
+  // Shared resources
+  // ---------------------------------------------------------------------------
+  logic                                   coll_any;
+  logic     [     COLL_W-1:0]             coll_pick;
+  logic     [    COUNT_W-1:0]             sfu_count;
+  logic     [    COUNT_W-1:0]             lsu_count;
+  logic                                   sfu_full;
+  logic                                   lsu_full;
+
+  always_comb begin
+    coll_any  = |coll_free;
+    coll_pick = COLL_W'(COLL_BASE);
+    for (int k = COLL_PER_SCHED - 1; k >= 0; k--) begin
+      if (coll_free[k]) coll_pick = COLL_W'(COLL_BASE + k);
+    end
+  end
+
+  always_comb begin
+    sfu_count = '0;
+    lsu_count = '0;
+    for (int k = 0; k < COLL_PER_SCHED; k++) begin
+      sfu_count = sfu_count + COUNT_W'(coll_sfu[k]);
+      lsu_count = lsu_count + COUNT_W'(coll_lsu[k]);
+    end
+    sfu_full = sfu_count >= COUNT_W'(COLL_SFU_QUOTA);
+    lsu_full = lsu_count >= COUNT_W'(COLL_LSU_QUOTA);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Head classification
+  // ---------------------------------------------------------------------------
+  logic [LOCAL_WARPS-1:0] is_fault;
+  logic [LOCAL_WARPS-1:0] is_ctrl;
+  logic [LOCAL_WARPS-1:0] guard_zero;
+  logic [LOCAL_WARPS-1:0] guard_only;
+  logic [LOCAL_WARPS-1:0] coll_bound;
+  logic [LOCAL_WARPS-1:0] needs_sfu;
+  logic [LOCAL_WARPS-1:0] needs_lsu;
+  logic [LOCAL_WARPS-1:0] needs_tag;
+  logic [LOCAL_WARPS-1:0] ends_warp;
+  fault_e [LOCAL_WARPS-1:0] fault_code;
+  logic [LOCAL_WARPS-1:0][NUM_LANES-1:0] out_mask;
+
+  always_comb begin
+    for (int i = 0; i < LOCAL_WARPS; i++) begin
+      is_fault[i]   = head_entry[i].fault != FAULT_NONE;
+      is_ctrl[i]    = head_entry[i].iclass == CLASS_CTRL;
+      guard_zero[i] = guard_mask[i] == '0;
+      guard_only[i] = !is_fault[i] && (is_ctrl[i] || guard_zero[i]);
+      coll_bound[i] = !is_fault[i] && !is_ctrl[i] && !guard_zero[i];
+      needs_sfu[i]  = coll_bound[i] && head_entry[i].pipe == PIPE_SFU;
+      needs_lsu[i]  = coll_bound[i] && head_entry[i].pipe == PIPE_LSU;
+      needs_tag[i]  = coll_bound[i] && head_entry[i].iclass == CLASS_LOAD;
+
+      // NOP takes effect under any nonzero guard, other control needs all launch lanes
+      if (is_fault[i]) begin
+        fault_code[i] = head_entry[i].fault;
+      end else if (is_ctrl[i] && head_entry[i].ctrl != CTRL_NOP && !guard_zero[i] &&
+                   guard_mask[i] != launch_mask[i]) begin
+        fault_code[i] = FAULT_DIVERGENT;
+      end else begin
+        fault_code[i] = FAULT_NONE;
+      end
+
+      ends_warp[i] = fault_code[i] != FAULT_NONE ||
+          (is_ctrl[i] && !guard_zero[i] &&
+           (head_entry[i].ctrl == CTRL_EXIT || head_entry[i].ctrl == CTRL_BAR));
+
+      out_mask[i] = is_fault[i] ? launch_mask[i] : guard_mask[i];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Readiness
+  // ---------------------------------------------------------------------------
+  logic [LOCAL_WARPS-1:0] live;
+  logic [LOCAL_WARPS-1:0] dep_ok;
+  logic [LOCAL_WARPS-1:0] short_res;
+  logic [LOCAL_WARPS-1:0] reserved_out;
+
+  always_comb begin
+    for (int i = 0; i < LOCAL_WARPS; i++) begin
+      live[i] = active[i] && head_valid[i] && running[i] && !barrier[i] && !hold_q[i];
+
+      if (is_fault[i]) dep_ok[i] = 1'b1;
+      else if (guard_only[i]) dep_ok[i] = guard_ready[i];
+      else dep_ok[i] = dep_ready[i] && !warp_long[i];
+
+      short_res[i] = coll_bound[i] && (!coll_any || (needs_sfu[i] && sfu_full) ||
+                                       (needs_lsu[i] && lsu_full) || (needs_tag[i] && !tag_avail));
+
+      reserved_out[i] = !reserve_warp_q[i] && ((reserve_q.coll && coll_bound[i]) ||
+                                               (reserve_q.sfu && needs_sfu[i]) ||
+                                               (reserve_q.lsu && needs_lsu[i]) ||
+                                               (reserve_q.tag && needs_tag[i]));
+    end
+  end
+
+  assign dep_ready_any = live & dep_ok;
+  assign ready = issue_en ? (dep_ready_any & ~short_res & ~reserved_out) : '0;
+
+  // ---------------------------------------------------------------------------
+  // Priority relations
+  // ---------------------------------------------------------------------------
+  // Both matrices come from registers only, so they settle while the
+  // scoreboard is still resolving dependencies.
+  logic [LOCAL_WARPS-1:0]                  starving;
+  logic [LOCAL_WARPS-1:0][LOCAL_WARPS-1:0] older_than;
+  logic [LOCAL_WARPS-1:0][LOCAL_WARPS-1:0] waited_longer;
+
+  always_comb begin
+    for (int i = 0; i < LOCAL_WARPS; i++) begin
+      starving[i] = wait_q[i] >= WAIT_STARVE;
+      for (int j = 0; j < LOCAL_WARPS; j++) begin
+        older_than[i][j] = (i != j) && older[j][i];
+        waited_longer[i][j] = (i != j) && ((wait_q[j] > wait_q[i]) ||
+                                           (wait_q[j] == wait_q[i] && older[j][i]));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Selection
+  // ---------------------------------------------------------------------------
+  logic [LOCAL_WARPS-1:0] starve_ready;
+  logic [LOCAL_WARPS-1:0] contender;
+  logic [LOCAL_WARPS-1:0] override_pick;
+  logic [LOCAL_WARPS-1:0] oldest_pick;
+  logic [LOCAL_WARPS-1:0] greedy_pick;
+  logic [LOCAL_WARPS-1:0] top;
+  logic [LOCAL_WARPS-1:0] pick;
+
+  assign starve_ready = starving & ready;
+  assign contender    = starving & dep_ready_any;
+  assign greedy_pick  = last_q & ready;
+
+  always_comb begin
+    for (int i = 0; i < LOCAL_WARPS; i++) begin
+      override_pick[i] = starve_ready[i] && !(|(starve_ready & waited_longer[i]));
+      oldest_pick[i]   = ready[i] && !(|(ready & older_than[i]));
+      top[i]           = contender[i] && !(|(contender & waited_longer[i]));
+    end
+  end
+
+  always_comb begin
+    if (|starve_ready) pick = override_pick;
+    else if (|greedy_pick) pick = greedy_pick;
+    else pick = oldest_pick;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue outcome
+  // ---------------------------------------------------------------------------
+  fault_e sel_fault_code;
+  logic   sel_coll_bound;
+  logic   sel_elided;
+  logic   sel_ends;
+
+  always_comb begin
+    issue_warp      = '0;
+    issue_entry     = '0;
+    issue_mask      = '0;
+    issue_fwd       = '0;
+    issue_fwd_tag   = '0;
+    issue_chain     = 1'b0;
+    issue_chain_tag = '0;
+    sel_fault_code  = FAULT_NONE;
+    sel_coll_bound  = 1'b0;
+    sel_elided      = 1'b0;
+    sel_ends        = 1'b0;
+    for (int i = 0; i < LOCAL_WARPS; i++) begin
+      if (pick[i]) begin
+        issue_warp      = issue_warp | WARP_W'(i * NUM_SCHED + SCHED);
+        issue_entry     = issue_entry | head_entry[i];
+        issue_mask      = issue_mask | out_mask[i];
+        issue_fwd       = issue_fwd | (sb_fwd[i] & {NUM_SRCS{coll_bound[i]}});
+        issue_fwd_tag   = issue_fwd_tag | sb_fwd_tag[i];
+        issue_chain     = issue_chain | (sb_chain[i] && coll_bound[i]);
+        issue_chain_tag = issue_chain_tag | sb_chain_tag[i];
+        sel_fault_code  = fault_e'(sel_fault_code | fault_code[i]);
+        sel_coll_bound  = sel_coll_bound | coll_bound[i];
+        sel_elided      = sel_elided | (!is_fault[i] && guard_zero[i]);
+        sel_ends        = sel_ends | ends_warp[i];
+      end
+    end
+  end
+
+  assign issue_valid      = |pick;
+  assign issue_fault      = issue_valid && sel_fault_code != FAULT_NONE;
+  assign issue_fault_code = sel_fault_code;
+  assign issue_to_coll    = issue_valid && sel_coll_bound;
+  assign issue_elided     = issue_valid && sel_elided;
+  assign issue_taken      = issue_valid && !issue_fault && !sel_coll_bound && !sel_elided;
+  assign issue_coll       = coll_pick;
+  assign issue_load_tag   = tag;
+
+  // ---------------------------------------------------------------------------
+  // Stall cause
+  // ---------------------------------------------------------------------------
+  logic [LOCAL_WARPS-1:0] bank_wait;
+  logic [LOCAL_WARPS-1:0] coll_wait;
+  logic [LOCAL_WARPS-1:0] short_wait;
+  logic [LOCAL_WARPS-1:0] long_wait_any;
+  logic [LOCAL_WARPS-1:0] barrier_wait;
+  logic [LOCAL_WARPS-1:0] empty_wait;
+
+  always_comb begin
+    for (int i = 0; i < LOCAL_WARPS; i++) begin
+      bank_wait[i] = dep_ready_any[i] && coll_bound[i] && !coll_any &&
+          !(needs_sfu[i] && sfu_full) && !(needs_lsu[i] && lsu_full) &&
+          !(needs_tag[i] && !tag_avail);
+      coll_wait[i] = dep_ready_any[i] && coll_bound[i] && (short_res[i] || reserved_out[i]);
+      short_wait[i] = live[i] && !dep_ok[i] && (guard_only[i] || !long_wait[i] || dep_ready[i]);
+      long_wait_any[i] = (live[i] && coll_bound[i] && !dep_ready[i] && long_wait[i]) ||
+          (demote[i] && running[i] && !barrier[i]);
+      barrier_wait[i] = running[i] && barrier[i];
+      empty_wait[i] = active[i] && running[i] && !barrier[i] && (!head_valid[i] || hold_q[i]);
+    end
+  end
+
+  always_comb begin
+    if (!issue_en) issue_stall = STALL_NO_WARP;
+    else if (issue_valid && !issue_fault) issue_stall = STALL_NONE;
+    else if (|bank_wait && |coll_conflict) issue_stall = STALL_BANK;
+    else if (|coll_wait) issue_stall = STALL_COLLECTOR;
+    else if (|short_wait) issue_stall = STALL_SHORT;
+    else if (|long_wait_any) issue_stall = STALL_LONG;
+    else if (|barrier_wait) issue_stall = STALL_BARRIER;
+    else if (|empty_wait) issue_stall = STALL_EMPTY;
+    else issue_stall = STALL_NO_WARP;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reservation for the longest-waiting starving warp
+  // ---------------------------------------------------------------------------
+  // The reservation is registered and applies from the next cycle. In the
+  // cycle it is found, the missing resource is absent for every warp anyway.
+  reserve_t                   reserve_d;
+  logic     [LOCAL_WARPS-1:0] top_short;
+
+  assign top_short = top & short_res;
+
+  always_comb begin
+    reserve_d.coll = |top_short && !coll_any;
+    reserve_d.sfu  = |(top_short & needs_sfu) && sfu_full;
+    reserve_d.lsu  = |(top_short & needs_lsu) && lsu_full;
+    reserve_d.tag  = |(top_short & needs_tag) && !tag_avail;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserve_q      <= '0;
+      reserve_warp_q <= '0;
+    end else begin
+      reserve_q      <= reserve_d;
+      reserve_warp_q <= top_short;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Greedy warp, control hold and wait counters
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_q <= '0;
+      hold_q <= '0;
+    end else begin
+      if (issue_valid) last_q <= pick;
+      hold_q <= sel_ends ? pick : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+    end else begin
+      for (int i = 0; i < LOCAL_WARPS; i++) begin
+        if (pick[i] || !active[i]) wait_q[i] <= '0;
+        else if (dep_ready_any[i] && wait_q[i] != WAIT_MAX) wait_q[i] <= wait_q[i] + 1'b1;
+      end
+    end
+  end
+
+endmodule
