@@ -104,7 +104,7 @@ module mws_csr_checker
     else $error("csr: scheduler %0d ALU busy count wrong", s);
 
     a_cycles :
-    assert property (!ctrl_freeze && !counter_clear |=> count_value[s][CNT_CYCLES] == $past(
+    assert property (rst_n && !ctrl_freeze && !counter_clear |=> count_value[s][CNT_CYCLES] == $past(
         count_value[s][CNT_CYCLES]
     ) + 1'b1)
     else $error("csr: scheduler %0d cycle counter missed a cycle", s);

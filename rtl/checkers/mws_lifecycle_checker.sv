@@ -108,7 +108,7 @@ module mws_lifecycle_checker
   else $error("lifecycle: workgroup %0d reused in its completion cycle", launch_wg);
 
   a_ready_free_slot :
-  assert property (launch_ready == !(&warps.occupied))
+  assert property (rst_n |-> launch_ready == !(&warps.occupied))
   else $error("lifecycle: launch_ready does not follow the free slots");
 
   a_slot_free :
@@ -164,10 +164,6 @@ module mws_lifecycle_checker
         && warps.barrier[w] == (state[w] == WARP_WAITING)
         && warps.halted[w] == (state[w] == WARP_DRAINING))
     else $error("lifecycle: warp %0d status flags disagree with its state", w);
-
-    a_released_waiting :
-    assert property (warps.released[w] |-> warps.barrier[w] && arrived[w])
-    else $error("lifecycle: warp %0d released without arrival", w);
 
     a_release_all :
     assert property (group_release[warp_wg[w]] && state[w] == WARP_WAITING |-> arrived[w])

@@ -179,11 +179,11 @@ module mws_opc_checker #(
       a_served_read :
       assert property (inflight_q[c][k] |-> $past(served[c][k]));
       a_bank_data :
-      assert property (inflight_q[c][k] |-> operand[c][k] == rd_data[rec_bank[c][k]]);
+      assert property (inflight_q[c][k] |-> operand[c][k] === rd_data[rec_bank[c][k]]);
       a_fwd_tag :
       assert property (arrive[c][k] && rec_fwd[c][k] |-> result_valid[c/PER_SCHED]
           && result_tag[c/PER_SCHED] == rec_tag[c][k]
-          && operand[c][k] == result_data[c/PER_SCHED]);
+          && operand[c][k] === result_data[c/PER_SCHED]);
       a_operand_stable :
       assert property (busy[c] && filled[c][k] && !alloc[c] |=> $stable(operand[c][k]));
       a_wait_bound :

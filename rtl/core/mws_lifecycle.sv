@@ -249,7 +249,6 @@ module mws_lifecycle
   assign launch.warp  = slot;
   assign launch.pc    = launch_pc;
   assign launch.mask  = launch_mask;
-  assign launch.wg    = launch_wg;
 
   // ===========================================================================
   // Warp state
@@ -347,10 +346,9 @@ module mws_lifecycle
   assign warps.older    = older;
 
   for (genvar w = 0; w < NUM_WARPS; w++) begin : g_status
-    assign warps.running[w]  = (state[w] == WARP_RUNNING) || (state[w] == WARP_WAITING);
-    assign warps.barrier[w]  = (state[w] == WARP_WAITING);
-    assign warps.halted[w]   = (state[w] == WARP_DRAINING);
-    assign warps.released[w] = release_warp[w] && !halt_event[w];
+    assign warps.running[w] = (state[w] == WARP_RUNNING) || (state[w] == WARP_WAITING);
+    assign warps.barrier[w] = (state[w] == WARP_WAITING);
+    assign warps.halted[w]  = (state[w] == WARP_DRAINING);
   end
 
   // ===========================================================================

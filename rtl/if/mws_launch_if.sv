@@ -11,9 +11,8 @@ interface mws_launch_if
   logic [   WARP_W-1:0] warp;
   logic [     PC_W-1:0] pc;
   logic [NUM_LANES-1:0] mask;
-  logic [     WG_W-1:0] wg;
 
-  modport source(output start, warp, pc, mask, wg);
-  modport sink(input start, warp, pc, mask, wg);
+  modport source(output start, warp, pc, mask);
+  modport sink(input start, warp, pc, mask);
 
 endinterface

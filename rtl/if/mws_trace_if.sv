@@ -47,6 +47,8 @@ interface mws_trace_if
   // Pool view
   logic       [NUM_WARPS-1:0]                warp_active;
   logic       [NUM_WARPS-1:0]                warp_ready;
+  logic       [NUM_WARPS-1:0]                warp_dep_ready;
+  logic       [NUM_WARPS-1:0]                warp_candidate;
 
   modport source(
       output launch_fire, launch_warp,
@@ -54,7 +56,7 @@ interface mws_trace_if
       output vwrite_valid, vwrite_warp, vwrite_reg, vwrite_pc, vwrite_mask, vwrite_data,
       output pwrite_valid, pwrite_warp, pwrite_reg, pwrite_pc, pwrite_mask, pwrite_data,
       output fault_push, fault_rec,
-      output warp_active, warp_ready
+      output warp_active, warp_ready, warp_dep_ready, warp_candidate
   );
 
   modport monitor(
@@ -64,7 +66,7 @@ interface mws_trace_if
       input vwrite_valid, vwrite_warp, vwrite_reg, vwrite_pc, vwrite_mask, vwrite_data,
       input pwrite_valid, pwrite_warp, pwrite_reg, pwrite_pc, pwrite_mask, pwrite_data,
       input fault_push, fault_rec,
-      input warp_active, warp_ready
+      input warp_active, warp_ready, warp_dep_ready, warp_candidate
   );
 
 endinterface

@@ -10,13 +10,12 @@ interface mws_warp_if
   logic [NUM_WARPS-1:0]                occupied;
   logic [NUM_WARPS-1:0]                running;
   logic [NUM_WARPS-1:0]                barrier;
-  logic [NUM_WARPS-1:0]                released;
   logic [NUM_WARPS-1:0]                halted;
   logic [NUM_WARPS-1:0][     WG_W-1:0] wg;
   logic [NUM_WARPS-1:0][   RANK_W-1:0] rank;
   logic [NUM_WARPS-1:0][NUM_WARPS-1:0] older;
 
-  modport lifecycle(output occupied, running, barrier, released, halted, wg, rank, older);
-  modport sink(input occupied, running, barrier, released, halted, wg, rank, older);
+  modport lifecycle(output occupied, running, barrier, halted, wg, rank, older);
+  modport sink(input occupied, running, barrier, halted, wg, rank, older);
 
 endinterface
