@@ -1,0 +1,92 @@
+# =============================================================================
+# Makefile
+# Lint, test and elaboration targets of Malvasia-WS
+# =============================================================================
+
+include tools/flow.mk
+
+VARIANTS      := a b
+BUILD         := build
+MODEL_SOURCES := dv/model/mws_model.c dv/model/mws_asm.c dv/model/mws_gen.c dv/model/mws_dpi.c
+LINT_FILES     = -f rtl/mws_$(1).f -f rtl/mws_macro_model.f
+
+# Verilator waivers, each with its reason:
+#   DECLFILENAME  interfaces and the macro model are named by their role, not their file
+LINT_WAIVERS  := -Wno-DECLFILENAME
+
+.PHONY: all lint elab test formal mutants mutants-draw model-selftest check-tools $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
+
+all: lint test elab
+
+check-tools:
+	@$(TOOL_CHECK) || { echo "missing simulator or synthesis tool"; exit 1; }
+	@command -v verilator >/dev/null || { echo "missing verilator"; exit 1; }
+	@command -v slang >/dev/null || { echo "missing slang"; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on each shipped build
+# -----------------------------------------------------------------------------
+lint: $(addprefix lint-,$(VARIANTS))
+
+$(addprefix lint-,$(VARIANTS)): lint-%: check-tools
+	verilator --lint-only -Wall $(LINT_WAIVERS) rtl/lint.vlt $(call LINT_FILES,$*) --top-module mws_top_$*
+	slang --quiet $(call LINT_FILES,$*) --top mws_top_$*
+
+# -----------------------------------------------------------------------------
+# Elaboration: no latch, loop, undriven or multiply driven net
+# -----------------------------------------------------------------------------
+elab: $(addprefix elab-,$(VARIANTS))
+
+$(addprefix elab-,$(VARIANTS)): elab-%: check-tools
+	$(call ELAB_CMD,$*)
+
+# -----------------------------------------------------------------------------
+# Self-checking top-level tests
+# -----------------------------------------------------------------------------
+test: check-tools model-selftest
+	MWS_SIM_CMD='$(SIM_CMD)' MWS_SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' \
+	  python3 dv/run_tests.py --build $(BUILD)/test $(if $(ONLY),--only '$(ONLY)') \
+	  $(if $(VARIANT),--variant $(VARIANT))
+
+# -----------------------------------------------------------------------------
+# Mutation testing on scratch copies of the RTL
+# -----------------------------------------------------------------------------
+MUTANTS_TABLE ?= dv/mutants/mutants.tsv
+
+mutants: check-tools
+	MWS_SIM_CMD='$(SIM_CMD)' MWS_SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' \
+	  MWS_UNIT_SIM_CMD='$(UNIT_SIM_CMD)' \
+	  python3 dv/mutants/run.py --table $(MUTANTS_TABLE) --build $(BUILD)/mutants \
+	  --enabled dv/mutants/enabled_units.txt $(if $(IDS),--ids $(IDS)) \
+	  $(if $(RECORD),--record)
+
+mutants-draw:
+	python3 dv/mutants/draw.py --table $(MUTANTS_TABLE) $(if $(COUNT),--count $(COUNT)) \
+	  $(if $(APPEND),--append) $(if $(UNITS),--units $(UNITS))
+
+# Reference model on its own: hand-computed results, then each case and random
+# scenario fed back through the checker with planted errors that must be caught
+MODEL_CASES := $(basename $(notdir $(wildcard dv/tests/cases/*.s)))
+MODEL_RANDOM := random_mix random_dense random_loads random_faults random_reset
+
+model-selftest:
+	@mkdir -p $(BUILD)/model
+	gcc -std=c11 -O2 -Wall -Wextra -Werror -o $(BUILD)/model/mws_model_selftest \
+	  dv/model/mws_model_selftest.c $(MODEL_SOURCES) -lm
+	$(BUILD)/model/mws_model_selftest
+	$(BUILD)/model/mws_model_selftest --mutate $(MODEL_CASES) $(MODEL_RANDOM)
+	$(BUILD)/model/mws_model_selftest --variant B --mutate $(MODEL_CASES) $(MODEL_RANDOM)
+
+# -----------------------------------------------------------------------------
+# Formal: collector unit at 2 warps and 2 banks (full proof, depth-24 BMC, covers)
+# -----------------------------------------------------------------------------
+formal:
+	@command -v sby >/dev/null || { echo "missing sby"; exit 1; }
+	rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal
+	cp dv/formal/opc/opc.sby dv/formal/opc/mws_opc_formal.sv $(BUILD)/formal/
+	cp rtl/core/mws_opc_core.sv $(BUILD)/formal/
+	sed -i 's|^\.\./\.\./\.\./rtl/core/mws_opc_core.sv|mws_opc_core.sv|' $(BUILD)/formal/opc.sby
+	cd $(BUILD)/formal && sby -f opc.sby
+
+clean:
+	rm -rf $(BUILD)
