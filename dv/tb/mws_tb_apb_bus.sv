@@ -25,6 +25,8 @@ interface mws_tb_apb_bus
   int                      errors;
   bit                      busy;
   int                      accesses;
+  int unsigned             next_ticket;
+  int unsigned             serving;
 
   initial begin
     psel     = 1'b0;
@@ -35,8 +37,10 @@ interface mws_tb_apb_bus
     pstrb    = '0;
     pprot    = '0;
     errors   = 0;
-    busy     = 1'b0;
-    accesses = 0;
+    busy        = 1'b0;
+    accesses    = 0;
+    next_ticket = 0;
+    serving     = 0;
   end
 
   // ---------------------------------------------------------------------------
@@ -47,12 +51,17 @@ interface mws_tb_apb_bus
   // by a suspended task in the wrong order, which broke back-to-back accesses.
   // An access leaves one idle cycle behind it and returns on the falling edge
   // after its access phase, so a write has taken effect by then.
+  // Accesses are served in the order they were called. A plain busy flag let a
+  // requester that calls again in the same time step take the bus every time,
+  // which starved the fault handler behind the background reads.
   task automatic access (input bit write, input apb_addr_t addr, input apb_data_t wdata,
                          input logic [APB_DATA_W/8-1:0] strb, output apb_data_t rdata,
                          output bit slverr, output bit aborted);
-    bit reset_seen;
+    bit          reset_seen;
+    int unsigned ticket;
 
-    while (busy) @(negedge clk);
+    ticket = next_ticket++;
+    while (busy || ticket != serving) @(negedge clk);
     busy       = 1'b1;
     reset_seen = 1'b0;
 
@@ -85,6 +94,7 @@ interface mws_tb_apb_bus
     penable = 1'b0;
     pwrite  = 1'b0;
     accesses++;
+    serving++;
     busy = 1'b0;
   endtask
 

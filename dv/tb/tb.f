@@ -12,5 +12,6 @@ dv/tb/mws_tb_port_monitor.sv
 dv/tb/mws_tb_fault_service.sv
 dv/tb/mws_tb_protocol_check.sv
 dv/tb/mws_tb_invariant_check.sv
+dv/tb/mws_tb_pool_check.sv
 dv/tb/mws_tb_perf.sv
 dv/tb/tb_top.sv

@@ -14,3 +14,7 @@ lint_off -rule DECLFILENAME -file "*dv/tb/tb_top.sv" -match "*MODULE name: 'tb'*
 
 // The random source class lives in the testbench package.
 lint_off -rule DECLFILENAME -file "*dv/tb/mws_tb_pkg.sv" -match "*CLASS name: 'mws_tb_rng'*"
+
+// Warp, register and slot numbers are kept as int in the pool shadow, as the
+// model passes them, so only their low bits index the arrays.
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/mws_tb_pool_check.sv" -match "*Bits of *"

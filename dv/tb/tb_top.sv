@@ -173,7 +173,9 @@ module tb
   assign trace.fault_push   = g_dut.u_dut.u_core.trace.fault_push;
   assign trace.fault_rec    = g_dut.u_dut.u_core.trace.fault_rec;
   assign trace.warp_active  = g_dut.u_dut.u_core.trace.warp_active;
-  assign trace.warp_ready   = g_dut.u_dut.u_core.trace.warp_ready;
+  assign trace.warp_ready     = g_dut.u_dut.u_core.trace.warp_ready;
+  assign trace.warp_dep_ready = g_dut.u_dut.u_core.trace.warp_dep_ready;
+  assign trace.warp_candidate = g_dut.u_dut.u_core.trace.warp_candidate;
 
   // ---------------------------------------------------------------------------
   // Test state
@@ -224,11 +226,17 @@ module tb
   mws_tb_rng   rng;
   mws_tb_rng   background_rng;
 
-  // Launch PC of each slot, for records of warps that never ran
-  int unsigned slot_pc             [NUM_WARPS];
+  // Launch PCs of each slot in launch order, for records of warps that never
+  // ran. A slot can be launched again once its record is queued, so several
+  // records of one slot may wait in the queue.
+  int unsigned slot_pc             [NUM_WARPS][$];
 
   always @(posedge clk) begin
-    if (rst_n && trace.launch_fire) slot_pc[trace.launch_warp] <= int'(launch_pc);
+    if (!rst_n) begin
+      foreach (slot_pc[w]) slot_pc[w].delete();
+    end else if (trace.launch_fire) begin
+      slot_pc[trace.launch_warp].push_back(int'(launch_pc));
+    end
   end
 
   initial begin
@@ -533,6 +541,35 @@ module tb
       .expired      (watchdog_expired)
   );
 
+  int     pool_errors;
+
+  mws_tb_pool_check #(
+      .NUM_SCHED(NUM_SCHED)
+  ) u_pool_check (
+      .trace        (trace),
+      .launch_wg    (launch_wg),
+      .launch_pc    (launch_pc),
+      .launch_mask  (launch_mask),
+      .done_valid   (done_valid),
+      .done_ready   (done_ready),
+      .done_wg      (done_wg),
+      .alu_req_valid(alu_req_valid),
+      .alu_req_ready(alu_req_ready),
+      .sfu_req_valid(sfu_req_valid),
+      .sfu_req_ready(sfu_req_ready),
+      .lsu_req_valid(lsu_req_valid),
+      .lsu_req_ready(lsu_req_ready),
+      .lsu_req_store(lsu_req_store),
+      .lsu_req_tag  (lsu_req_tag),
+      .lsu_req_warp (lsu_req_warp),
+      .lsu_rsp_valid(lsu_rsp_valid),
+      .lsu_rsp_ready(lsu_rsp_ready),
+      .lsu_rsp_tag  (lsu_rsp_tag),
+      .lsu_rsp_error(lsu_rsp_error),
+      .issue_enable (issue_enable),
+      .errors       (pool_errors)
+  );
+
   mws_tb_fault_service u_fault_service (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -605,11 +642,19 @@ module tb
     return name.len() > 7 && name.substr(0, 6) == "random_";
   endfunction
 
-  // Random scenarios put backpressure on every ready the environment drives
+  function automatic bit is_perf_test(string name);
+    return name.len() > 5 && name.substr(0, 4) == "perf_";
+  endfunction
+
+  // Random scenarios put backpressure on every ready the environment drives.
+  // Performance tests run the environment at full rate whatever the program
+  // asks, so a random program measures the block and not the seed's knobs.
   task automatic load_knobs();
     bit pressure;
+    bit full_rate;
 
-    pressure            = is_random_test(program_name);
+    full_rate           = is_perf_test(test_name);
+    pressure            = is_random_test(program_name) && !full_rate;
     max_cycles          = knob("max_cycles", 1_000_000);
     launch_gap          = knob("launch_gap", 0);
     done_ready_pct      = knob("done_ready_pct", pressure ? 70 : 100);
@@ -629,6 +674,14 @@ module tb
     max_bank_stall_pct  = knob("max_bank_stall_pct", 0);
     target_min_warps    = knob("target_min_warps", 0);
     apb_test            = knob("apb_test", 0);
+
+    if (full_rate) begin
+      done_ready_pct = 100;
+      ic_ready_pct   = 100;
+      alu_ready_pct  = 100;
+      sfu_ready_pct  = 100;
+      lsu_ready_pct  = 100;
+    end
 
     if (ic_latency_min < 1) ic_latency_min = 1;
     if (ic_latency_max < ic_latency_min) ic_latency_max = ic_latency_min;
@@ -1147,9 +1200,14 @@ module tb
           info[18:16] !== 3'(FAULT_WG)) begin
         tb_fail($sformatf("FAULT_INFO 0x%08h for a zero-mask launch", info));
       end
-      if (pc !== apb_data_t'(slot_pc[warp])) begin
-        tb_fail($sformatf("FAULT_PC 0x%06h for warp %0d launched at 0x%06h", pc, warp, slot_pc[warp]
-                ));
+      if (slot_pc[warp].size() == 0) begin
+        tb_fail($sformatf("record of warp %0d, which was not launched", warp));
+      end else begin
+        if (pc !== apb_data_t'(slot_pc[warp][0])) begin
+          tb_fail($sformatf(
+                  "FAULT_PC 0x%06h for warp %0d launched at 0x%06h", pc, warp, slot_pc[warp][0]));
+        end
+        void'(slot_pc[warp].pop_front());
       end
       apb.read_check(REG_FAULT_MASK, '0, '1, "FAULT_MASK of a zero-mask launch");
       u_fault_service.pop_and_check();
@@ -1201,20 +1259,77 @@ module tb
   // ---------------------------------------------------------------------------
   // End of test
   // ---------------------------------------------------------------------------
+  // Directed pool tests fail when their situation never arose, because the
+  // bound they target was then not checked at all.
+  task automatic check_scenario();
+    case (test_name)
+      "double_wake": begin
+        if (u_pool_check.double_wakes_barrier == 0)
+          tb_fail("no SFU and load wake in one cycle with barrier-release candidates waiting");
+        if (u_pool_check.wake_checked == 0) tb_fail("no wake met the conditions of the bound");
+      end
+      "aged_promotion": begin
+        if (u_pool_check.aged_barrier == 0)
+          tb_fail("no barrier-release candidate reached the aged limit");
+      end
+      "starvation_intermittent": begin
+        if (u_pool_check.sfu_starved_issues == 0)
+          tb_fail("no SFU instruction was held back by the quota while starving");
+      end
+      "launch_half_choice": begin
+        if (u_pool_check.half_forced == 0)
+          tb_fail("no launch met one half full of draining warps");
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Pool view and status registers for a hang report. The reads go through
+  // the same bus as the fault handler, so the handler is stopped first.
+  task automatic report_hang();
+    apb_data_t value;
+    apb_addr_t targets[$];
+    string     names  [$];
+
+    $display("HANG pool: active 0x%08h ready 0x%08h dep_ready 0x%08h candidate 0x%08h",
+             trace.warp_active, trace.warp_ready, trace.warp_dep_ready, trace.warp_candidate);
+    background   = 1'b0;
+    polling      = 1'b0;
+    fault_enable <= 1'b0;
+    targets = '{
+        REG_STATUS,
+        REG_WARP_OCCUPIED,
+        REG_WARP_ACTIVE,
+        REG_WARP_BARRIER,
+        REG_WARP_HALTED,
+        REG_FAULT_INFO
+    };
+    names = '{"STATUS", "WARP_OCCUPIED", "WARP_ACTIVE", "WARP_BARRIER", "WARP_HALTED", "FAULT_INFO"};
+    foreach (targets[i]) begin
+      apb.read(targets[i], value);
+      $display("HANG %s 0x%08h", names[i], value);
+    end
+    $display("HANG launch index %0d of the list, %0d completions, %0d records pending",
+             launch_index, completions - program_start, faults_pending);
+  endtask
+
   task automatic end_test();
     int model_errors;
     int total;
 
     if (ending) return;
     ending = 1'b1;
+    if (watchdog_expired) report_hang();
+    u_pool_check.report();
+    check_scenario();
 
     model_errors = mws_model_final();
     total = tb_errors + trace_errors + port_errors + protocol_errors + invariant_errors +
-        fault_errors + apb.errors + model_errors;
+        pool_errors + fault_errors + apb.errors + model_errors;
     $display(
-        "ERRORS tb=%0d trace=%0d ports=%0d protocol=%0d invariant=%0d faults=%0d apb=%0d model=%0d",
-        tb_errors, trace_errors, port_errors, protocol_errors, invariant_errors, fault_errors,
-        apb.errors, model_errors);
+        "ERRORS tb=%0d trace=%0d ports=%0d protocol=%0d invariant=%0d pool=%0d faults=%0d apb=%0d model=%0d",
+        tb_errors, trace_errors, port_errors, protocol_errors, invariant_errors, pool_errors,
+        fault_errors, apb.errors, model_errors);
     if (total == 0) begin
       $display("TEST %s seed %0d: PASS", test_name, seed);
       $finish;
@@ -1240,9 +1355,9 @@ module tb
     rng.reseed(seed);
 
     case (test_name)
-      "apb_regs":                                 program_name = "smoke";
-      "issue_enable", "reset_mid", "random_init": program_name = "random_mix";
-      default:                                    program_name = test_name;
+      "apb_regs":                                                   program_name = "smoke";
+      "issue_enable", "reset_mid", "random_init", "perf_random_mix": program_name = "random_mix";
+      default:                                                      program_name = test_name;
     endcase
     void'($value$plusargs("program=%s", program_name));
     if ($value$plusargs("cases=%s", case_dir)) mws_model_set_case_dir(case_dir);

@@ -1,0 +1,372 @@
+=================================
+Malvasia-WS Verification Plan
+=================================
+
+1. Testbench
+============
+
+The block is verified at its top level, in both variants, by one SystemVerilog
+testbench (module ``tb``, parameter ``VARIANT``) that drives the flat ports of
+``mws_top_a`` or ``mws_top_b``. Every pipe, the instruction cache and the
+workgroup dispatcher are testbench models. Expected values come from a C
+reference model over DPI, never from the design. The testbench also reads the
+trace interface of the core (Malvasia-WS Interface Specification, section 14)
+and the APB registers.
+
+The following table lists the testbench components.
+
+===========================  ====================================================
+Component                    Role
+===========================  ====================================================
+``mws_tb_dispatcher``        Drives the launch port from the model's launch list
+                             and keeps workgroup indices unused until their
+                             completion has been taken.
+``mws_tb_done_sink``         Drives ``done_ready`` with a set probability.
+``mws_tb_icache``            Instruction cache with random latency and response
+                             order. Words and fetch errors come from the model.
+``mws_tb_alu``               One per ALU port. Computes lanes through the model
+                             and answers exactly 4 cycles after the transfer.
+``mws_tb_sfu``               One request every 4 cycles, results after 12 cycles
+                             in request order.
+``mws_tb_lsu``               Own memory, random or fixed latency, out-of-order
+                             load responses, poisoned words answer with an error.
+``mws_tb_apb_bus``           APB4 requester. Accesses are served in call order.
+``mws_tb_fault_service``     Pops the fault queue on ``irq`` and checks each head
+                             record against the records seen on the trace.
+``mws_tb_trace_monitor``     Forwards launches, issues, register and predicate
+                             writes and fault records to the model.
+``mws_tb_port_monitor``      Forwards pipe requests and completions to the model.
+``mws_tb_protocol_check``    Handshake, latency and tag rules of every port.
+``mws_tb_invariant_check``   Ready-warp bound, pool consistency and watchdogs.
+``mws_tb_pool_check``        Wake, dependency-ready and aged-candidate bounds,
+                             launch slot choice and the pool cover points.
+``mws_tb_perf``              Issue and ALU counts over the measured window.
+===========================  ====================================================
+
+A test runs one program to completion. The flow resets the block for 8
+cycles, clears the counters from the first cycle after reset, lets the
+dispatcher launch the whole list, waits for every completion and for the fault
+queue to be empty, freezes the counters and then compares them with its own
+counts. It ends by checking that ``STATUS`` and ``WARP_OCCUPIED`` read zero.
+When a watchdog stops a test, the pool view of the trace and the status
+registers are printed as ``HANG`` lines.
+
+2. Reference Model and Checking
+===============================
+
+The C model assembles the directed cases, generates the random programs and
+runs every warp at instruction level. It holds two memories: the ISS memory
+and the memory of the LSU model, which see the same stores in the same order.
+
+Checking is per warp and in program order, because the order across warps is
+free. The model compares:
+
+* each issue event (PC, elided or not, guard mask),
+* each vector write per register (PC, mask and the lanes the program defined),
+* each predicate merge (PC, guard mask and the masked condition bits),
+* each ALU, SFU and LSU request per pipe (operands on the masked lanes of the
+  sources the opcode reads, immediate, mask),
+* each fault record and each completion with its fault flag.
+
+When a warp finishes, every write and request the model expects of it must
+have been seen. After a load error the model accepts any prefix of the warp's
+later program, as the issue events report it (Interface Specification, section
+8.4). A check that finds a difference prints ``MODEL-MISMATCH`` with the
+cycle, warp, PC, expected and seen values.
+
+The model checks itself before any simulation (``make model-selftest``, run by
+``make test``). Hand-computed programs must pass, and every case and random
+scenario is fed back through the checker with planted errors that must all be
+caught.
+
+3. Knobs
+========
+
+A case file sets knobs with ``.knob`` (``.knob.a`` and ``.knob.b`` for one
+variant). The random generator draws them from the seed. The testbench falls
+back to its own value for a knob the program leaves unset. The following
+table lists the knobs.
+
+=======================  ===========  =============================================
+Knob                     Fallback     Meaning
+=======================  ===========  =============================================
+``ic_latency_min/max``   1, 4 (12)    Instruction cache latency range in cycles.
+``ic_req_ready_pct``     100 (75)     Probability of ``ic_req_ready`` per cycle.
+``ic_reorder``           0 (1)        Cache answers out of request order.
+``alu_ready_pct``        100 (85)     Probability of ``alu_req_ready``.
+``sfu_req_ready_pct``    100 (70)     Probability of ``sfu_req_ready``.
+``lsu_req_ready_pct``    100 (60)     Probability of ``lsu_req_ready``.
+``lsu_latency_min/max``  2, 20 (60)   Load latency range in cycles.
+``done_ready_pct``       100 (70)     Probability of ``done_ready``.
+``launch_gap``           0            Idle cycles between launches.
+``apb_test``             0            Background register reads in traffic, with up
+                                      to this many idle cycles between reads.
+``fault_pop_start``      0            No record is popped before this cycle.
+``reset_cycle``          0            Reset under traffic at this cycle.
+``max_cycles``           1,000,000    Watchdog on the test length.
+``idle_limit``           20,000       Watchdog on cycles without a trace event, at
+                                      least 8 times the longest load latency.
+``target_ipc_pct``       0            Minimum instructions per cycle, times 100.
+``target_alu_busy_pct``  0            Minimum ALU transfer cycles, percent.
+``max_bank_stall_pct``   0            Maximum ``STALL_BANK`` share of cycles.
+``target_min_warps``     0            Occupied slots that open the target window.
+=======================  ===========  =============================================
+
+Values in parentheses apply to random programs, which put backpressure on
+every ready the environment drives. Tests named ``perf_*`` hold every ready at
+100 % whatever the program sets, so a random program measures the block and
+not the backpressure of its seed.
+
+4. Tests
+========
+
+Tests are listed one per line with their variants, seeds and options in the
+test list of the testbench. ``make test`` runs them all on the simulator, and
+``make test ONLY=REGEX VARIANT=a`` runs a subset. A test passes when the
+simulator exits with 0 and the log holds its ``PASS`` line. Review rows refer
+to the findings table of the Malvasia-WS Design Review.
+
+The following table lists the directed tests.
+
+===========================  =======  =====  ========================================
+Test                         Var.     Seeds  Covers
+===========================  =======  =====  ========================================
+``smoke``                    A, B     2      Every pipe once, end to end.
+``dep_pair``                 A, B     1      R1. Back-to-back dependent ALU pairs
+                                             (sections 10.1, 10.3).
+``cmp_guard``                A, B     1      R1. Compare followed at once by the
+                                             instruction it guards (section 5.1).
+``elide_pending_src``        A, B     1      Elided instruction whose source a load
+                                             still holds (section 5.2).
+``divergent_fault``          A, B     1      Divergent control while three pipes hold
+                                             the warp's results (sections 5.4, 8.3).
+``bank_collision``           A, B     1      Write-back meeting four collector reads
+                                             on one bank (section 13).
+``all_demoted``              A, B     1      All 32 warps demoted at once on loads
+                                             (section 9.1).
+``partial_mask_control``     A, B     1      R5. Control under launch mask 0x0FFF.
+``exit_loads_outstanding``   A, B     1      Exit with loads outstanding, then reuse
+                                             of the slots (section 7.3).
+``load_error_after_exit``    A, B     1      R3, S2. Load errors after exit and after
+                                             a record (sections 8.4, 8.5).
+``barrier_store_order``      A, B     1      R2. Stores before exit or barrier are
+                                             seen by loads after it (section 10.3).
+``fault_queue_full``         A, B     1      R4. Twelve faulting warps, eight queue
+                                             entries, healthy groups keep running.
+``forward_full_partial``     A, B     1      R10. Forwarding from full and partial
+                                             mask producers (section 10.2).
+``accumulate_chain``         A, B     1      S1. Accumulate chains (section 10.2).
+``tags_exhausted``           A, B     1      R6. All 32 load tags in use.
+``illegal_opcode``           A, B     1      Illegal opcodes taken and skipped.
+``fetch_error``              A, B     1      Fetch errors needed and discarded.
+``double_wake``              A, B     2      R7. SFU and load wakes in one cycle with
+                                             barrier-release candidates waiting.
+``launch_half_choice``       B        1      S3. Launch while the even half is full of
+                                             draining warps (section 7.1).
+``aged_promotion``           A, B     1      S4. Wake stream against barrier-release
+                                             and launch candidates (section 9.1).
+``starvation_intermittent``  A, B     1      S5. Older warps hold the SFU quota, a
+                                             younger warp starves (section 9.3).
+``apb_regs``                 A, B     1      Register reset values, access errors,
+                                             counter control and the fault queue.
+===========================  =======  =====  ========================================
+
+The four pool tests (``double_wake``, ``launch_half_choice``, ``aged_promotion``
+and ``starvation_intermittent``) fail when the situation they build never
+arose, because the bound they aim at was then not checked. The counts behind
+that decision are printed as ``POOL`` lines.
+
+The following table lists the random and flow tests.
+
+===================  =======  =====  ==============================================
+Test                 Var.     Seeds  Covers
+===================  =======  =====  ==============================================
+``random_mix``       A, B     6      Mixed program with backpressure, averaging
+                                     2.2 sources per instruction.
+``random_dense``     A, B     4      Short dependency distances, few registers.
+``random_loads``     A, B     2      24 warps, 300-cycle loads, one load per 16
+                                     ALU instructions, ALU busy target.
+``random_faults``    A, B     4      Every fault code, late popping of records.
+``random_reset``     A, B     2      Reset under traffic, then the whole list again.
+``issue_enable``     A, B     2      ``CTRL.ISSUE_EN`` cleared in mid-traffic.
+``reset_mid``        A, B     2      Reset at a random cycle of ``random_mix``.
+``random_init``      A, B     2      ``random_mix`` from a random state of the
+                                     core before reset.
+===================  =======  =====  ==============================================
+
+The following table lists the performance tests. Section 7 describes how they
+measure.
+
+===================  =======  =====  ==============================================
+Test                 Var.     Seeds  Target
+===================  =======  =====  ==============================================
+``perf_conv``        A, B     1      0.9 (A) and 1.7 (B) instructions per cycle,
+                                     32 warps, window from 8 resident.
+``perf_conv8``       A, B     1      The same targets with 8 warps resident.
+``perf_conv16``      A, B     1      The same targets with 16 warps resident.
+``perf_conv32``      A, B     1      The same targets with 32 warps resident.
+``perf_random_mix``  A, B     4      ``STALL_BANK`` at most 8 % of cycles, no
+                                     backpressure.
+``random_loads``     A, B     2      ALU busy at least 85 % of cycles.
+===================  =======  =====  ==============================================
+
+The three sweeps split one 64 by 128 output among 8, 16 or 32 warps, so each
+warp walks 64, 32 or 16 rows and the kernel is the same in all of them.
+
+5. Checkers
+===========
+
+Every checker counts its errors, and the test fails on any of them. The bound
+checkers of the RTL run in every test as well. The following table lists the
+testbench checks.
+
+==================================  ===============================================
+Check                               Rule
+==================================  ===============================================
+Model comparison                    Section 2.
+``a_reset_quiet``                   No valid or ready output is high in reset.
+``a_*_held``                        Valid and payload are held until the transfer.
+``a_alu_latency``, tag reuse        ALU results return at 4 cycles, SFU requests
+                                    keep 4 cycles apart, no tag is reused while
+                                    outstanding, one fetch per warp.
+``a_ready_issues``                  An active warp ready in every respect is
+                                    selected within 16 cycles.
+``a_issue_active``                  Only active warps issue.
+``a_issue_half``                    Each scheduler issues only its own half.
+``a_pool_size``                     At most 8 active warps per scheduler.
+``a_issue_blocked``                 No issue while ``CTRL.ISSUE_EN`` is 0.
+Dependency-ready bound              An active warp dependency-ready in every cycle
+                                    is selected within 16 cycles, unless the pipe
+                                    of its head is saturated in the window.
+Wake bound                          Section 5.1.
+Aged order                          No candidate below the aged limit is promoted
+                                    while a candidate above it is left waiting.
+Aged limit                          The oldest aged candidate enters the active
+                                    pool within 3 cycles of a free slot.
+Launch slot                         Section 5.2.
+Fault queue                         Each head record read over APB equals the
+                                    oldest record pushed on the trace, at most 8
+                                    records wait, ``irq`` follows the queue.
+Counters                            ``CYCLES``, ``ISSUED``, ``ELIDED`` and
+                                    ``ALU_BUSY`` equal the testbench's counts, and
+                                    issue, elision, precise faults and the seven
+                                    stall counters add up to ``CYCLES``.
+First cycle after reset             Launch, ``sfu_rsp_ready`` and
+                                    ``lsu_rsp_ready`` are taken.
+Watchdogs                           ``max_cycles`` and ``idle_limit``.
+==================================  ===============================================
+
+5.1 Wake Bound
+--------------
+
+The pool checker keeps its own shadow of every warp from the trace and the
+program: the head PC (the instruction after the last issue event, or the
+target of a taken branch), the registers pending on an SFU or load result, the
+outstanding loads and the load tags in use. A vector write that clears the
+last long-latency operand of a head, in a cycle in which the warp is not
+active, arms the bound. The warp must then show in ``warp_active`` no later
+than 4 cycles after the write.
+
+The bound applies only while a free active slot is left for the warp. In each
+of the three cycles after the write, the scheduler's free slots must exceed
+the candidates ranked ahead of the warp, and at most one candidate may rank
+ahead. A candidate ranks ahead when it is aged or when it is older and not
+known as a launch or barrier-release candidate. Otherwise the case is counted
+but not judged. Heads that are guarded, control, illegal or from a failed
+fetch pair, and warps whose last issue was a taken ``BAR``, are left out,
+because the shadow cannot decide their readiness.
+
+Two signals of the trace interface are not defined in the Interface
+Specification, and the checker assumes this meaning for them:
+
+* ``warp_candidate[w]``: warp *w* is in the pending pool and is a promotion
+  candidate of section 9.1 in this cycle. It is used to rank other warps and
+  to count candidate ages, never to decide whether a warp woke.
+* ``warp_dep_ready[w]``: warp *w* is dependency-ready as section 9.2 defines
+  it.
+
+5.2 Launch Slot
+---------------
+
+The trace does not show when a slot is freed, so the checker bounds the
+occupancy. A slot is surely occupied while its warp runs, has loads
+outstanding or owes a record that has not been pushed. It may be occupied
+until the completion of its workgroup. A launch into a surely occupied slot
+fails. In variant A a launch fails when a lower slot is surely free. In
+variant B it fails when its half is surely fuller than the other half, when a
+lower slot of its half is surely free, or when it goes to the odd half on an
+exactly known tie.
+
+6. Cover Points
+===============
+
+The pool checker declares the cover properties below. Their names are stable,
+so the coverage flow collects them by name. The same events are counted in the
+``POOL`` lines of each log.
+
+===============================  =================================================
+Cover property                   Event
+===============================  =================================================
+``c_all_warps_demoted``          No warp active, all 32 warps live and waiting on
+                                 loads.
+``c_compare_then_guard``         An instruction issued right after the compare
+                                 that writes its guard predicate.
+``c_divergent_three_pipes``      A warp leaves the pool at a guarded control head
+                                 with ALU, SFU and load results outstanding.
+``c_elided_pending_source``      An elided instruction whose source has a write
+                                 pending.
+``c_double_wake_barrier``        An SFU wake and a load wake in one cycle of one
+                                 scheduler with a barrier-release candidate
+                                 waiting.
+``c_aged_promotion``             A barrier-release candidate promoted at the aged
+                                 limit.
+``c_sfu_starved_issue``          A warp with an SFU head issues after being
+                                 dependency-ready for 8 cycles and held back by
+                                 the quota.
+``c_launch_half_forced``         A launch goes to one half because the other is
+                                 full with draining warps.
+===============================  =================================================
+
+A write-back meeting four collector reads on one bank is not visible at the
+trace. It is built by ``bank_collision`` and is left to the bound checkers of
+the collector unit.
+
+7. Performance Measurement
+==========================
+
+Instructions per cycle count issued and elided instructions of all schedulers
+over the cycles of the target window. The window holds every cycle between the
+counter clear and the counter freeze in which at least ``target_min_warps``
+slots are occupied. Occupancy is sampled by reading ``WARP_OCCUPIED`` over APB
+every third cycle. ALU busy is the share of port cycles with a transfer in the
+same window, averaged over the ports of the variant. The bank-conflict stall is
+``STALL_BANK`` over ``CYCLES`` for the whole run, averaged over the
+schedulers. Each test prints these figures as one ``PERF`` line and fails when a
+target is missed.
+
+8. Results
+==========
+
+Results are measured by ``make test`` and entered here for a release. The
+following table gives the performance figures.
+
+=========================  ===========  ===========  ===========
+Test                       Target       Variant A    Variant B
+=========================  ===========  ===========  ===========
+``perf_conv``              0.9 / 1.7    not yet run  not yet run
+``perf_conv8``             0.9 / 1.7    not yet run  not yet run
+``perf_conv16``            0.9 / 1.7    not yet run  not yet run
+``perf_conv32``            0.9 / 1.7    not yet run  not yet run
+``perf_random_mix``        8 % maximum  not yet run  not yet run
+``random_loads``           85 %         not yet run  not yet run
+=========================  ===========  ===========  ===========
+
+The following table gives the pass counts of the suite.
+
+=========================  ===========  ===========
+Group                      Variant A    Variant B
+=========================  ===========  ===========
+Directed tests             not yet run  not yet run
+Random and flow tests      not yet run  not yet run
+Performance tests          not yet run  not yet run
+=========================  ===========  ===========

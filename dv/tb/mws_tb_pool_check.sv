@@ -1,0 +1,750 @@
+// =============================================================================
+// mws_tb_pool_check.sv
+// Pool, promotion and launch-slot checks from the trace
+// =============================================================================
+
+module mws_tb_pool_check
+  import mws_pkg::*;
+  import mws_dpi_pkg::*;
+#(
+    parameter int unsigned NUM_SCHED = 1
+) (
+           mws_trace_if.monitor                  trace,
+    input  logic                [      WG_W-1:0] launch_wg,
+    input  logic                [      PC_W-1:0] launch_pc,
+    input  logic                [ NUM_LANES-1:0] launch_mask,
+    input  logic                                 done_valid,
+    input  logic                                 done_ready,
+    input  logic                [      WG_W-1:0] done_wg,
+    input  logic                [ NUM_SCHED-1:0] alu_req_valid,
+    input  logic                [ NUM_SCHED-1:0] alu_req_ready,
+    input  logic                                 sfu_req_valid,
+    input  logic                                 sfu_req_ready,
+    input  logic                                 lsu_req_valid,
+    input  logic                                 lsu_req_ready,
+    input  logic                                 lsu_req_store,
+    input  logic                [LOAD_TAG_W-1:0] lsu_req_tag,
+    input  logic                [    WARP_W-1:0] lsu_req_warp,
+    input  logic                                 lsu_rsp_valid,
+    input  logic                                 lsu_rsp_ready,
+    input  logic                [LOAD_TAG_W-1:0] lsu_rsp_tag,
+    input  logic                                 lsu_rsp_error,
+    input  logic                                 issue_enable,
+    output int                                   errors
+);
+
+  localparam int unsigned WAKE_BOUND = 4;
+  localparam int unsigned DEP_READY_BOUND = 16;
+
+  // The aged class is judged from the trace candidate bit, which may lag or
+  // lead the scheduler's own age count by a cycle, so both sides get margin.
+  localparam int unsigned AGE_MARGIN = 2;
+  localparam int unsigned AGED_SLACK = 3;
+
+  // ---------------------------------------------------------------------------
+  // Instruction decode
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit         legal;
+    bit         control;
+    bit         alu;
+    bit         compare;
+    bit         sfu;
+    bit         load;
+    bit         store;
+    bit         guarded;
+    bit         guard_negated;
+    bit         writes_vector;
+    bit [2:0]   reads;
+    bit [5:0]   dst;
+    bit [5:0]   src[3];
+    bit [7:0]   opcode;
+    bit [2:0]   guard_pred;
+    int         imm;
+  } decoded_t;
+
+  function automatic decoded_t decode(longint word);
+    decoded_t   d;
+    logic [7:0] op;
+
+    op            = word[63:56];
+    d             = '{default: '0};
+    d.opcode      = op;
+    d.guarded     = word[55];
+    d.guard_negated = word[54];
+    d.guard_pred  = word[53:51];
+    d.dst         = word[50:45];
+    d.src[0]      = word[44:39];
+    d.src[1]      = word[38:33];
+    d.src[2]      = word[32:27];
+    d.imm         = int'({{5{word[26]}}, word[26:0]});
+    d.legal       = 1'b1;
+    if (op <= OP_BRA) begin
+      d.control = 1'b1;
+    end else if (op >= OP_IADD && op <= OP_IADDI || op >= OP_FADD && op <= OP_S2R) begin
+      d.alu = 1'b1;
+      d.writes_vector = 1'b1;
+      case (op)
+        OP_IMAD, OP_FFMA:                  d.reads = 3'b111;
+        OP_MOV, OP_IADDI, OP_I2F, OP_F2I:  d.reads = 3'b001;
+        OP_MOVI, OP_S2R:                   d.reads = 3'b000;
+        default:                           d.reads = 3'b011;
+      endcase
+    end else if (op == OP_ISETP || op == OP_FSETP) begin
+      d.compare = 1'b1;
+      d.reads   = 3'b011;
+    end else if (op >= OP_RCP && op <= OP_LG2) begin
+      d.sfu = 1'b1;
+      d.writes_vector = 1'b1;
+      d.reads = 3'b001;
+    end else if (op == OP_LD) begin
+      d.load = 1'b1;
+      d.writes_vector = 1'b1;
+      d.reads = 3'b001;
+    end else if (op == OP_ST) begin
+      d.store = 1'b1;
+      d.reads = 3'b011;
+    end else begin
+      d.legal = 1'b0;
+    end
+    return d;
+  endfunction
+
+  function automatic decoded_t decode_at(int unsigned pc);
+    return decode(mws_imem_read(int'(pc)));
+  endfunction
+
+  function automatic int unsigned scheduler_of(int unsigned warp);
+    return (NUM_SCHED > 1) ? warp % NUM_SCHED : 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Per-warp shadow
+  // ---------------------------------------------------------------------------
+  bit          launched        [NUM_WARPS];
+  int unsigned launch_order    [NUM_WARPS];
+  int unsigned slot_wg         [NUM_WARPS];
+  int unsigned head_pc         [NUM_WARPS];
+  bit          live            [NUM_WARPS];
+  bit          record_due      [NUM_WARPS];
+  bit          at_barrier      [NUM_WARPS];
+  bit          from_launch     [NUM_WARPS];
+  int unsigned loads_out       [NUM_WARPS];
+  int unsigned alu_out         [NUM_WARPS];
+  int unsigned sfu_out         [NUM_WARPS];
+  bit [63:0]   long_pending    [NUM_WARPS];
+  int unsigned long_pc         [NUM_WARPS][NUM_VREGS];
+  int unsigned writes_pending  [NUM_WARPS][NUM_VREGS];
+  int unsigned candidate_age   [NUM_WARPS];
+  int unsigned dep_wait        [NUM_WARPS];
+  bit          dep_blocked     [NUM_WARPS];
+  int unsigned aged_wait       [NUM_WARPS];
+  bit          last_was_compare[NUM_WARPS];
+  bit [2:0]    last_compare_reg[NUM_WARPS];
+
+  // Armed wake bounds
+  bit          wake_armed      [NUM_WARPS];
+  bit          wake_applies    [NUM_WARPS];
+  int unsigned wake_start      [NUM_WARPS];
+
+  int unsigned tag_warp        [LOAD_TAGS];
+  int unsigned tags_in_use;
+  int unsigned launch_count;
+  longint      cycle;
+
+  logic [NUM_WARPS-1:0] previous_active;
+  logic [NUM_WARPS-1:0] previous_candidate;
+  int unsigned          previous_age[NUM_WARPS];
+
+  // Cover counts, read by the test flow at the end
+  int unsigned wake_events;
+  int unsigned wake_checked;
+  int unsigned double_wakes;
+  int unsigned double_wakes_barrier;
+  int unsigned aged_promotions;
+  int unsigned aged_late_class;
+  int unsigned aged_barrier;
+  int unsigned sfu_starved_issues;
+  int unsigned dep_windows;
+  int unsigned half_forced;
+  int unsigned all_demoted;
+  int unsigned compare_then_guard;
+  int unsigned divergent_three_pipes;
+  int unsigned elided_pending_source;
+
+  // Single-cycle cover strobes
+  logic cover_double_wake_barrier;
+  logic cover_aged_promotion;
+  logic cover_sfu_starved_issue;
+  logic cover_half_forced;
+  logic cover_all_demoted;
+  logic cover_compare_then_guard;
+  logic cover_divergent_three_pipes;
+  logic cover_elided_pending_source;
+
+  function automatic void fail(string message);
+    errors++;
+    $display("ERROR pool: %s at cycle %0d", message, cycle);
+  endfunction
+
+  task automatic clear_warp(int unsigned w);
+    launched[w]         = 1'b0;
+    live[w]             = 1'b0;
+    record_due[w]       = 1'b0;
+    at_barrier[w]       = 1'b0;
+    from_launch[w]      = 1'b0;
+    loads_out[w]        = 0;
+    alu_out[w]          = 0;
+    sfu_out[w]          = 0;
+    long_pending[w]     = '0;
+    candidate_age[w]    = 0;
+    dep_wait[w]         = 0;
+    dep_blocked[w]      = 1'b0;
+    aged_wait[w]        = 0;
+    wake_armed[w]       = 1'b0;
+    last_was_compare[w] = 1'b0;
+    foreach (writes_pending[w][r]) writes_pending[w][r] = 0;
+  endtask
+
+  task automatic clear_all();
+    for (int w = 0; w < NUM_WARPS; w++) clear_warp(w);
+    tags_in_use  = 0;
+    launch_count = 0;
+  endtask
+
+  initial begin
+    errors                = 0;
+    cycle                 = 0;
+    wake_events           = 0;
+    wake_checked          = 0;
+    double_wakes          = 0;
+    double_wakes_barrier  = 0;
+    aged_promotions       = 0;
+    aged_late_class       = 0;
+    aged_barrier          = 0;
+    sfu_starved_issues    = 0;
+    dep_windows           = 0;
+    half_forced           = 0;
+    all_demoted           = 0;
+    compare_then_guard    = 0;
+    divergent_three_pipes = 0;
+    elided_pending_source = 0;
+    previous_active       = '0;
+    previous_candidate    = '0;
+    foreach (previous_age[w]) previous_age[w] = 0;
+    clear_all();
+  end
+
+  // ---------------------------------------------------------------------------
+  // Views of the current cycle
+  // ---------------------------------------------------------------------------
+  function automatic bit uses_long(int unsigned w, decoded_t d);
+    for (int k = 0; k < 3; k++) begin
+      if (d.reads[k] && long_pending[w][d.src[k]]) return 1'b1;
+    end
+    return d.writes_vector && long_pending[w][d.dst];
+  endfunction
+
+  function automatic bit uses_register(decoded_t d, int unsigned r);
+    for (int k = 0; k < 3; k++) begin
+      if (d.reads[k] && int'(d.src[k]) == r) return 1'b1;
+    end
+    return d.writes_vector && int'(d.dst) == r;
+  endfunction
+
+  function automatic int unsigned free_slots(int unsigned s);
+    int unsigned active;
+    active = 0;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      if (scheduler_of(w) == s && trace.warp_active[w]) active++;
+    end
+    return ACTIVE_SLOTS - active;
+  endfunction
+
+  function automatic bit is_candidate(int unsigned w);
+    return trace.warp_candidate[w] && !trace.warp_active[w];
+  endfunction
+
+  // Candidates that may be promoted before warp w: aged ones, and older ones
+  // that are not known launch or barrier-release candidates
+  function automatic int unsigned ranked_ahead(int unsigned w);
+    int unsigned count;
+    count = 0;
+    for (int x = 0; x < NUM_WARPS; x++) begin
+      if (x == w || scheduler_of(x) != scheduler_of(w) || !is_candidate(x)) continue;
+      if (candidate_age[x] + AGE_MARGIN >= PROMOTE_AGE_LIMIT ||
+          (!from_launch[x] && !at_barrier[x] && launch_order[x] < launch_order[w])) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic bit barrier_candidate_in(int unsigned s);
+    for (int x = 0; x < NUM_WARPS; x++) begin
+      if (scheduler_of(x) == s && is_candidate(x) && at_barrier[x]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit pipe_saturated(int unsigned w, decoded_t d);
+    int unsigned s;
+    int unsigned tags_free;
+    s         = scheduler_of(w);
+    tags_free = LOAD_TAGS - tags_in_use;
+    if (!d.legal || d.control) return 1'b0;
+    if (d.sfu) return sfu_req_valid && !sfu_req_ready;
+    if (d.store) return lsu_req_valid && !lsu_req_ready;
+    if (d.load) begin
+      return (lsu_req_valid && !lsu_req_ready) || tags_free == 0 || (NUM_SCHED > 1 && tags_free < 2);
+    end
+    return alu_req_valid[s] && !alu_req_ready[s];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checks and shadow update, once per cycle
+  // ---------------------------------------------------------------------------
+  always @(posedge trace.clk) begin
+    bit          woken_sfu  [NUM_WARPS];
+    bit          released   [NUM_WARPS];
+    int unsigned wakes_sfu  [NUM_SCHED];
+    int unsigned wakes_load [NUM_SCHED];
+    bit          issued_now [NUM_WARPS];
+
+    cycle++;
+    cover_double_wake_barrier   = 1'b0;
+    cover_aged_promotion        = 1'b0;
+    cover_sfu_starved_issue     = 1'b0;
+    cover_half_forced           = 1'b0;
+    cover_all_demoted           = 1'b0;
+    cover_compare_then_guard    = 1'b0;
+    cover_divergent_three_pipes = 1'b0;
+    cover_elided_pending_source = 1'b0;
+
+    if (!trace.rst_n) begin
+      clear_all();
+      previous_active    = '0;
+      previous_candidate = '0;
+    end else begin
+      foreach (issued_now[w]) begin
+        issued_now[w] = 1'b0;
+        woken_sfu[w]  = 1'b0;
+        released[w]   = 1'b0;
+      end
+      for (int s = 0; s < NUM_SCHED; s++) begin
+        wakes_sfu[s]  = 0;
+        wakes_load[s] = 0;
+        if (trace.issue_valid[s]) issued_now[trace.issue_warp[s]] = 1'b1;
+      end
+
+      // -----------------------------------------------------------------------
+      // Launch slot choice, against occupancy at the start of the cycle
+      // -----------------------------------------------------------------------
+      if (trace.launch_fire) check_launch_slot(int'(trace.launch_warp));
+
+      // -----------------------------------------------------------------------
+      // Promotion order and the aged-candidate limit
+      // -----------------------------------------------------------------------
+      for (int s = 0; s < NUM_SCHED; s++) begin
+        int oldest_aged;
+        bit slot_was_free;
+        int unsigned active_before;
+
+        oldest_aged   = -1;
+        active_before = 0;
+        for (int w = 0; w < NUM_WARPS; w++) begin
+          if (scheduler_of(w) != s) continue;
+          if (previous_active[w]) active_before++;
+          if (previous_candidate[w] && previous_age[w] >= PROMOTE_AGE_LIMIT + AGE_MARGIN &&
+              (oldest_aged < 0 || launch_order[w] < launch_order[oldest_aged])) begin
+            oldest_aged = w;
+          end
+        end
+        slot_was_free = active_before < ACTIVE_SLOTS;
+
+        for (int x = 0; x < NUM_WARPS; x++) begin
+          if (scheduler_of(x) != s) continue;
+          if (!(trace.warp_active[x] && !previous_active[x] && previous_candidate[x])) continue;
+
+          if (previous_age[x] + AGE_MARGIN >= PROMOTE_AGE_LIMIT) begin
+            aged_promotions++;
+            if (from_launch[x] || at_barrier[x]) aged_late_class++;
+            if (at_barrier[x]) begin
+              aged_barrier++;
+              cover_aged_promotion = 1'b1;
+            end
+          end else begin
+            for (int y = 0; y < NUM_WARPS; y++) begin
+              if (scheduler_of(y) == s && previous_candidate[y] && !trace.warp_active[y] &&
+                  previous_age[y] >= PROMOTE_AGE_LIMIT + AGE_MARGIN) begin
+                fail($sformatf("warp %0d promoted while warp %0d waited %0d cycles as a candidate",
+                               x, y, previous_age[y]));
+                break;
+              end
+            end
+          end
+        end
+
+        for (int w = 0; w < NUM_WARPS; w++) begin
+          if (scheduler_of(w) != s) continue;
+          if (w == oldest_aged && slot_was_free && !trace.warp_active[w]) begin
+            aged_wait[w]++;
+            if (aged_wait[w] > AGED_SLACK) begin
+              fail($sformatf("aged candidate %0d not promoted into a free slot", w));
+              aged_wait[w] = 0;
+            end
+          end else begin
+            aged_wait[w] = 0;
+          end
+        end
+      end
+
+      // -----------------------------------------------------------------------
+      // Dependency-ready bound
+      // -----------------------------------------------------------------------
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        decoded_t head;
+        if (!trace.warp_active[w] || !trace.warp_dep_ready[w] || !issue_enable) begin
+          dep_wait[w]    = 0;
+          dep_blocked[w] = 1'b0;
+          continue;
+        end
+        head = decode_at(head_pc[w]);
+        if (issued_now[w]) begin
+          if (dep_wait[w] >= STARVE_CYCLES) begin
+            dep_windows++;
+            if (head.sfu && dep_blocked[w]) begin
+              sfu_starved_issues++;
+              cover_sfu_starved_issue = 1'b1;
+            end
+          end
+          dep_wait[w]    = 0;
+          dep_blocked[w] = 1'b0;
+        end else if (pipe_saturated(w, head)) begin
+          dep_wait[w]    = 0;
+          dep_blocked[w] = 1'b0;
+        end else begin
+          dep_wait[w]++;
+          if (!trace.warp_ready[w]) dep_blocked[w] = 1'b1;
+          if (dep_wait[w] > DEP_READY_BOUND) begin
+            fail($sformatf("warp %0d dependency-ready for %0d cycles without selection at pc 0x%06h",
+                           w, dep_wait[w], head_pc[w]));
+            dep_wait[w] = 0;
+          end
+        end
+      end
+
+      // -----------------------------------------------------------------------
+      // Wake bound progress
+      // -----------------------------------------------------------------------
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        longint elapsed;
+        int unsigned ahead;
+        if (!wake_armed[w]) continue;
+        elapsed = cycle - longint'(wake_start[w]);
+        if (trace.warp_active[w]) begin
+          if (wake_applies[w]) wake_checked++;
+          wake_armed[w] = 1'b0;
+        end else if (!live[w]) begin
+          wake_armed[w] = 1'b0;
+        end else if (elapsed >= longint'(WAKE_BOUND)) begin
+          if (wake_applies[w]) begin
+            fail($sformatf("warp %0d not active %0d cycles after its long-latency operand",
+                           w, WAKE_BOUND));
+          end
+          wake_armed[w] = 1'b0;
+        end else begin
+          ahead = ranked_ahead(w);
+          if (free_slots(scheduler_of(w)) <= ahead || ahead > 1) wake_applies[w] = 1'b0;
+        end
+      end
+
+      // -----------------------------------------------------------------------
+      // Corner cases seen on the trace
+      // -----------------------------------------------------------------------
+      begin
+        bit every_warp_waits;
+        every_warp_waits = trace.warp_active == '0;
+        for (int w = 0; w < NUM_WARPS; w++) begin
+          if (!live[w] || loads_out[w] == 0) every_warp_waits = 1'b0;
+        end
+        if (every_warp_waits) begin
+          all_demoted++;
+          cover_all_demoted = 1'b1;
+        end
+      end
+
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        decoded_t head;
+        if (!(previous_active[w] && !trace.warp_active[w] && live[w] && !issued_now[w])) continue;
+        head = decode_at(head_pc[w]);
+        if (head.control && head.guarded && alu_out[w] > 0 && sfu_out[w] > 0 && loads_out[w] > 0)
+        begin
+          divergent_three_pipes++;
+          cover_divergent_three_pipes = 1'b1;
+        end
+      end
+
+      // -----------------------------------------------------------------------
+      // Issue events
+      // -----------------------------------------------------------------------
+      for (int s = 0; s < NUM_SCHED; s++) begin
+        int unsigned w;
+        decoded_t    d;
+        if (!trace.issue_valid[s]) continue;
+        w = int'(trace.issue_warp[s]);
+        d = decode_at(int'(trace.issue_pc[s]));
+
+        if (d.guarded && last_was_compare[w] && last_compare_reg[w] == d.guard_pred) begin
+          compare_then_guard++;
+          cover_compare_then_guard = 1'b1;
+        end
+        if (trace.issue_elided[s]) begin
+          for (int k = 0; k < 3; k++) begin
+            if (d.reads[k] && writes_pending[w][d.src[k]] > 0) begin
+              elided_pending_source++;
+              cover_elided_pending_source = 1'b1;
+              break;
+            end
+          end
+        end
+
+        last_was_compare[w] = d.compare && !trace.issue_elided[s];
+        last_compare_reg[w] = d.dst[2:0];
+        from_launch[w]      = 1'b0;
+        at_barrier[w]       = 1'b0;
+        head_pc[w]          = (int'(trace.issue_pc[s]) + 1) % (1 << PC_W);
+
+        if (!trace.issue_elided[s]) begin
+          if (d.opcode == OP_BRA) head_pc[w] = (int'(trace.issue_pc[s]) + d.imm) % (1 << PC_W);
+          if (d.opcode == OP_BAR) at_barrier[w] = 1'b1;
+          if (d.opcode == OP_EXIT) begin
+            live[w] = 1'b0;
+          end
+          if (d.writes_vector) writes_pending[w][d.dst]++;
+          if (d.alu || d.compare) alu_out[w]++;
+          if (d.sfu) sfu_out[w]++;
+          if (d.sfu || d.load) begin
+            long_pending[w][d.dst] = 1'b1;
+            long_pc[w][d.dst]      = int'(trace.issue_pc[s]);
+          end
+          if (d.load) begin
+            loads_out[w]++;
+            tags_in_use++;
+          end
+        end
+      end
+
+      // -----------------------------------------------------------------------
+      // Register writes and long-latency releases
+      // -----------------------------------------------------------------------
+      for (int b = 0; b < $bits(trace.vwrite_valid); b++) begin
+        int unsigned w;
+        int unsigned r;
+        decoded_t    producer;
+        if (!trace.vwrite_valid[b]) continue;
+        w        = int'(trace.vwrite_warp[b]);
+        r        = int'(trace.vwrite_reg[b]);
+        producer = decode_at(int'(trace.vwrite_pc[b]));
+        if (writes_pending[w][r] > 0) writes_pending[w][r]--;
+        if (producer.alu && alu_out[w] > 0) alu_out[w]--;
+        if (producer.sfu && sfu_out[w] > 0) sfu_out[w]--;
+        if ((producer.sfu || producer.load) && long_pending[w][r] &&
+            long_pc[w][r] == int'(trace.vwrite_pc[b])) begin
+          long_pending[w][r] = 1'b0;
+          released[w]        = 1'b1;
+          if (producer.sfu) woken_sfu[w] = 1'b1;
+        end
+      end
+      for (int s = 0; s < NUM_SCHED; s++) begin
+        if (trace.pwrite_valid[s] && alu_out[trace.pwrite_warp[s]] > 0)
+          alu_out[trace.pwrite_warp[s]]--;
+      end
+
+      // A write that clears the last long-latency operand of a pending warp's
+      // head arms the wake bound. Heads the shadow cannot judge are left out:
+      // guarded ones, control, illegal and fetch-error words, warps at a barrier.
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        decoded_t head;
+        bit       touched;
+        if (!released[w] || !live[w] || trace.warp_active[w] || at_barrier[w]) continue;
+        head = decode_at(head_pc[w]);
+        if (!head.legal || head.control || head.guarded) continue;
+        if (mws_imem_error(int'(head_pc[w] & ~32'd1)) != 0) continue;
+        if (uses_long(w, head)) continue;
+        touched = 1'b0;
+        for (int b = 0; b < $bits(trace.vwrite_valid); b++) begin
+          if (trace.vwrite_valid[b] && int'(trace.vwrite_warp[b]) == w &&
+              uses_register(head, int'(trace.vwrite_reg[b]))) begin
+            touched = 1'b1;
+          end
+        end
+        if (!touched) continue;
+
+        wake_events++;
+        wake_armed[w]   = 1'b1;
+        wake_applies[w] = 1'b1;
+        wake_start[w]   = int'(cycle);
+        if (woken_sfu[w]) wakes_sfu[scheduler_of(w)]++;
+        else wakes_load[scheduler_of(w)]++;
+      end
+
+      for (int s = 0; s < NUM_SCHED; s++) begin
+        if (wakes_sfu[s] > 0 && wakes_load[s] > 0) begin
+          double_wakes++;
+          if (barrier_candidate_in(s)) begin
+            double_wakes_barrier++;
+            cover_double_wake_barrier = 1'b1;
+          end
+        end
+      end
+
+      // -----------------------------------------------------------------------
+      // Load tags, load responses and records
+      // -----------------------------------------------------------------------
+      if (lsu_req_valid && lsu_req_ready && !lsu_req_store) tag_warp[lsu_req_tag] = int'(lsu_req_warp);
+      if (lsu_rsp_valid && lsu_rsp_ready) begin
+        int unsigned w;
+        w = tag_warp[lsu_rsp_tag];
+        if (tags_in_use > 0) tags_in_use--;
+        if (loads_out[w] > 0) loads_out[w]--;
+        if (lsu_rsp_error) begin
+          live[w]       = 1'b0;
+          record_due[w] = 1'b1;
+          for (int r = 0; r < NUM_VREGS; r++) begin
+            if (long_pending[w][r] && decode_at(long_pc[w][r]).load) begin
+              // Only the failed load's register is released, but the warp is
+              // halted, so nothing else of it is judged any more.
+              long_pending[w][r] = 1'b0;
+            end
+          end
+        end
+      end
+      if (trace.fault_push) begin
+        live[trace.fault_rec.warp]       = 1'b0;
+        record_due[trace.fault_rec.warp] = 1'b0;
+      end
+
+      // -----------------------------------------------------------------------
+      // Launches and completions
+      // -----------------------------------------------------------------------
+      if (done_valid && done_ready) begin
+        for (int w = 0; w < NUM_WARPS; w++) begin
+          if (launched[w] && slot_wg[w] == int'(done_wg)) clear_warp(w);
+        end
+      end
+      if (trace.launch_fire) begin
+        int unsigned w;
+        w = int'(trace.launch_warp);
+        clear_warp(w);
+        launched[w]     = 1'b1;
+        launch_order[w] = launch_count++;
+        slot_wg[w]      = int'(launch_wg);
+        head_pc[w]      = int'(launch_pc);
+        live[w]         = launch_mask != '0;
+        record_due[w]   = launch_mask == '0;
+        from_launch[w]  = 1'b1;
+      end
+
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        previous_age[w]  = candidate_age[w];
+        candidate_age[w] = is_candidate(w) ? candidate_age[w] + 1 : 0;
+      end
+      previous_active    = trace.warp_active;
+      previous_candidate = trace.warp_candidate & ~trace.warp_active;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Launch slot rules
+  // ---------------------------------------------------------------------------
+  // Occupancy is known within bounds: a slot is surely occupied while its warp
+  // runs, has loads outstanding or owes a record, and may be occupied until
+  // the completion of its workgroup.
+  function automatic bit surely_occupied(int unsigned w);
+    return launched[w] && (live[w] || loads_out[w] > 0 || record_due[w]);
+  endfunction
+
+  task automatic check_launch_slot(int unsigned slot);
+    int unsigned half;
+    int unsigned other;
+    int unsigned low  [2];
+    int unsigned high [2];
+    bit          other_draining;
+
+    if (surely_occupied(slot)) fail($sformatf("launch into occupied slot %0d", slot));
+
+    if (NUM_SCHED == 1) begin
+      for (int w = 0; w < slot; w++) begin
+        if (!launched[w]) fail($sformatf("launch took slot %0d with slot %0d free", slot, w));
+      end
+      return;
+    end
+
+    half  = slot % 2;
+    other = 1 - half;
+    low   = '{0, 0};
+    high  = '{0, 0};
+    other_draining = 1'b0;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      if (surely_occupied(w)) low[w%2]++;
+      if (launched[w]) high[w%2]++;
+      if (w % 2 == other && launched[w] && !live[w] && loads_out[w] > 0) other_draining = 1'b1;
+      if (w % 2 == half && w < slot && !launched[w]) begin
+        fail($sformatf("launch took slot %0d with slot %0d of its half free", slot, w));
+      end
+    end
+
+    if (low[half] > high[other]) begin
+      fail($sformatf("launch went to the %s half with %0d slots occupied against %0d",
+                     (half != 0) ? "odd" : "even", low[half], high[other]));
+    end else if (half == 1 && low[0] == high[0] && low[1] == high[1] && low[0] == low[1]) begin
+      fail("launch went to the odd half on a tie");
+    end
+    if (low[other] > high[half] && other_draining) begin
+      half_forced++;
+      cover_half_forced = 1'b1;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_double_wake_barrier :
+  cover property (@(posedge trace.clk) disable iff (!trace.rst_n) cover_double_wake_barrier);
+
+  c_aged_promotion :
+  cover property (@(posedge trace.clk) disable iff (!trace.rst_n) cover_aged_promotion);
+
+  c_sfu_starved_issue :
+  cover property (@(posedge trace.clk) disable iff (!trace.rst_n) cover_sfu_starved_issue);
+
+  c_launch_half_forced :
+  cover property (@(posedge trace.clk) disable iff (!trace.rst_n) cover_half_forced);
+
+  c_all_warps_demoted :
+  cover property (@(posedge trace.clk) disable iff (!trace.rst_n) cover_all_demoted);
+
+  c_compare_then_guard :
+  cover property (@(posedge trace.clk) disable iff (!trace.rst_n) cover_compare_then_guard);
+
+  c_divergent_three_pipes :
+  cover property (@(posedge trace.clk) disable iff (!trace.rst_n) cover_divergent_three_pipes);
+
+  c_elided_pending_source :
+  cover property (@(posedge trace.clk) disable iff (!trace.rst_n) cover_elided_pending_source);
+
+  // ---------------------------------------------------------------------------
+  // Summary
+  // ---------------------------------------------------------------------------
+  function automatic void report();
+    $display("POOL wake events %0d checked %0d, double wakes %0d (%0d with barrier candidates)",
+             wake_events, wake_checked, double_wakes, double_wakes_barrier);
+    $display("POOL aged promotions %0d (%0d launch or barrier, %0d barrier), starved SFU issues %0d of %0d",
+             aged_promotions, aged_late_class, aged_barrier, sfu_starved_issues, dep_windows);
+    $display("POOL forced half %0d, all demoted %0d, compare-guard %0d, divergent 3 pipes %0d, elided pending %0d",
+             half_forced, all_demoted, compare_then_guard, divergent_three_pipes,
+             elided_pending_source);
+  endfunction
+
+endmodule
