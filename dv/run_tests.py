@@ -45,6 +45,33 @@ def read_list(path):
     return entries
 
 
+def read_unit_list(path):
+    entries = []
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = line.split()
+            if len(fields) < 3:
+                sys.exit(f"{path}:{number}: expected 'unit variant seeds [parameters]'")
+            name, variant, seeds = fields[:3]
+            for seed in seeds.split(","):
+                if not seed.isdigit():
+                    sys.exit(f"{path}:{number}: bad seed '{seed}'")
+                entries.append(("unit:" + name, variant.lower(), seed, fields[3:]))
+    return entries
+
+
+def unit_bench(name):
+    folder = os.path.join("dv/unit", name)
+    lists = sorted(f for f in os.listdir(folder) if f.endswith(".f"))
+    benches = sorted(f for f in os.listdir(folder) if f.startswith("tb_") and f.endswith(".sv"))
+    if len(lists) != 1 or len(benches) != 1:
+        sys.exit(f"{folder}: expected one file list and one testbench")
+    return os.path.join(folder, lists[0]), benches[0][:-3]
+
+
 def read_known(path):
     known = {}
     if not os.path.exists(path):
@@ -61,18 +88,22 @@ def read_known(path):
     return known
 
 
-def run_one(entry, template, random_init, build, timeout):
+def run_one(entry, template, random_init, unit_template, build, timeout):
     test, variant, seed, flags = entry
-    log = os.path.join(build, f"{test}_{variant}_{seed}.log")
-    plusargs = ""
-    command = template
-    if "random_state" in flags:
-        command += " " + random_init
-    command = (command.replace("{variant_index}", VARIANT_INDEX[variant])
-               .replace("{variant}", variant)
-               .replace("{test}", test)
-               .replace("{seed}", seed)
-               .replace("{plusargs}", plusargs))
+    log = os.path.join(build, f"{test.replace(':', '_')}_{variant}_{seed}.log")
+    if test.startswith("unit:"):
+        files, top = unit_bench(test[5:])
+        command = (unit_template.replace("{files}", files).replace("{top}", top)
+                   .replace("{seed}", seed).replace("{params}", " ".join(flags)))
+    else:
+        command = template
+        if "random_state" in flags:
+            command += " " + random_init
+        command = (command.replace("{variant_index}", VARIANT_INDEX[variant])
+                   .replace("{variant}", variant)
+                   .replace("{test}", test)
+                   .replace("{seed}", seed)
+                   .replace("{plusargs}", ""))
     start = time.monotonic()
     try:
         with open(log, "w", encoding="utf-8") as out:
@@ -85,7 +116,12 @@ def run_one(entry, template, random_init, build, timeout):
     elapsed = time.monotonic() - start
     with open(log, encoding="utf-8", errors="replace") as handle:
         text = handle.read()
-    passed_line = re.search(rf"^TEST {re.escape(test)} seed {seed}: PASS\b", text, re.M)
+    if test.startswith("unit:"):
+        summary = re.search(r"^(\d+) passed, (\d+) failed", text, re.M)
+        passed_line = summary if summary and summary.group(1) != "0" \
+            and summary.group(2) == "0" else None
+    else:
+        passed_line = re.search(rf"^TEST {re.escape(test)} seed {seed}: PASS\b", text, re.M)
     perf = re.findall(r"^PERF .*$", text, re.M)
     ok = code == 0 and passed_line is not None
     return entry, ok, code, elapsed, log, perf
@@ -94,6 +130,7 @@ def run_one(entry, template, random_init, build, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", default="dv/tb/tests.txt")
+    parser.add_argument("--units", default="dv/unit/tests.txt")
     parser.add_argument("--known", default="dv/known_issues.txt")
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--only", default="", help="regular expression on test names")
@@ -107,7 +144,10 @@ def main():
     if not template:
         sys.exit("MWS_SIM_CMD is not set: run the tests through make")
 
-    entries = read_list(args.list)
+    unit_template = os.environ.get("MWS_UNIT_SIM_CMD")
+    if not unit_template:
+        sys.exit("MWS_UNIT_SIM_CMD is not set: run the tests through make")
+    entries = read_unit_list(args.units) + read_list(args.list)
     if args.only:
         entries = [e for e in entries if re.search(args.only, e[0])]
     if args.variant:
@@ -119,7 +159,8 @@ def main():
 
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, e, template, random_init, args.build, args.timeout)
+        futures = [pool.submit(run_one, e, template, random_init, unit_template,
+                               args.build, args.timeout)
                    for e in entries]
         for future in concurrent.futures.as_completed(futures):
             (test, variant, seed, _), ok, code, elapsed, log, perf = future.result()

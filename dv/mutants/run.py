@@ -150,7 +150,7 @@ class Commands:
         if test[0] == "unit":
             files, top = self.unit_files(test[1])
             text = self.unit.replace("{files}", files).replace("{top}", top)
-            return text.replace("{seed}", "1")
+            return text.replace("{seed}", "1").replace("{params}", "")
         _, name, variant, seed = test
         text = self.top
         if "random_state" in self.flags[(name, variant, seed)]:

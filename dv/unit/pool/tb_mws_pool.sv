@@ -215,12 +215,10 @@ module tb_mws_pool
     launch.warp  = WARP_W'(launch_warp);
     launch.pc    = '0;
     launch.mask  = '1;
-    launch.wg    = '0;
     for (int unsigned i = 0; i < NUM_WARPS; i++) begin
       warps.occupied[i] = slot[i] != SLOT_FREE;
       warps.running[i]  = running_now[i];
       warps.barrier[i]  = in_barrier[i];
-      warps.released[i] = 1'b0;
       warps.halted[i]   = slot[i] == SLOT_HALTED;
       warps.wg[i]       = '0;
       warps.rank[i]     = '0;

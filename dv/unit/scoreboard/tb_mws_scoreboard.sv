@@ -474,7 +474,6 @@ module tb_mws_scoreboard
     launch.warp  = WARP_W'(launch_warp);
     launch.pc    = '0;
     launch.mask  = '1;
-    launch.wg    = '0;
 
     for (int unsigned w = 0; w < NUM_WARPS; w++) begin
       head.valid[w] = live[w];
