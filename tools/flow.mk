@@ -28,7 +28,7 @@ TOOL_CHECK = command -v $(SIMULATOR) >/dev/null && command -v $(SYNTHESIS) >/dev
 # Synthesis at the slow corner
 # -----------------------------------------------------------------------------
 SYN_THREADS   ?= 8
-SYN_EFFORT    ?= medium
+SYN_EFFORT    ?= high
 SYN_LIB_DIR    = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_CELL_LIBS  = asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
@@ -57,4 +57,28 @@ endef
 
 # Unit testbench: compile and run one, with {files} {top} {seed} filled in by
 # the mutant runner.
-UNIT_SIM_CMD = $(SIMULATOR) sim -f {files} --top {top} --timescale 1ns/1ps --seed {seed}
+UNIT_SIM_CMD = $(SIMULATOR) sim -f {files} --top {top} --timescale 1ns/1ps --seed {seed} \
+               {params} +seed={seed} +key={seed}
+
+# -----------------------------------------------------------------------------
+# Layout under OpenROAD-flow-scripts
+# -----------------------------------------------------------------------------
+PNR_TARGET ?= finish
+
+# Layout of block $(1) from netlist $(2) into folder $(3). Once the netlist
+# and constraints have been copied in, make is told they are up to date, so a
+# second call resumes the stages instead of starting over.
+PNR_RESULTS = $(abspath $(3))/results/asap7/$(1)/base
+
+define PNR_CMD
+@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+@test -f $(2) || { echo "missing netlist $(2)"; exit 1; }
+@command -v $(ROUTER) >/dev/null || { echo "missing $(ROUTER)"; exit 1; }
+mkdir -p $(3)
+$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(abspath $(3)) OPENROAD_EXE=$$(command -v $(ROUTER)) NUM_CORES=$$(nproc) \
+  MWS_TOP=$(1) MWS_NETLIST=$(abspath $(2)) \
+  $$(for file in $(PNR_RESULTS)/1_2_yosys.v $(PNR_RESULTS)/1_2_yosys.sdc; do \
+       test -f $$file && echo "-o $$file"; done) \
+  $(PNR_TARGET)
+endef
