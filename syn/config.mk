@@ -1,0 +1,51 @@
+# =============================================================================
+# config.mk
+# Layout settings for the flow, one block a run
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+# The block and its netlist come from the command line, so one file serves
+# either variant or a single unit laid out on its own.
+ifeq ($(MWS_TOP),)
+  $(error MWS_TOP must name the block to lay out)
+endif
+ifeq ($(MWS_NETLIST),)
+  $(error MWS_NETLIST must name the synthesized netlist)
+endif
+
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(MWS_TOP)
+export DESIGN_NICKNAME     = $(MWS_TOP)
+export VERILOG_FILES       = $(MWS_NETLIST)
+export SYNTH_NETLIST_FILES = $(MWS_NETLIST)
+export SDC_FILE            = $(dir $(DESIGN_CONFIG))mws.sdc
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+# Setup is closed at the slow corner, where synthesis was timed.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Register file macros
+# -----------------------------------------------------------------------------
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export MACRO_PLACE_HALO = 2 2
+
+# The macros have no GDS of their own.
+export GDS_ALLOW_EMPTY  = fake.*
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+# Macros take about half of the cell area, so the core is sized loosely.
+export CORE_UTILIZATION       = 40
+export CORE_ASPECT_RATIO      = 1
+export CORE_MARGIN            = 2
+export PLACE_DENSITY_LB_ADDON = 0.20
