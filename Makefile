@@ -14,7 +14,7 @@ LINT_FILES     = -f rtl/mws_$(1).f -f rtl/mws_macro_model.f
 #   DECLFILENAME  interfaces and the macro model are named by their role, not their file
 LINT_WAIVERS  := -Wno-DECLFILENAME
 
-.PHONY: all lint elab test formal mutants mutants-draw model-selftest check-tools $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
+.PHONY: all lint elab test formal synth pnr mutants mutants-draw model-selftest check-tools $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
 
 all: lint test elab
 
@@ -77,6 +77,20 @@ model-selftest:
 	$(BUILD)/model/mws_model_selftest
 	$(BUILD)/model/mws_model_selftest --mutate $(MODEL_CASES) $(MODEL_RANDOM)
 	$(BUILD)/model/mws_model_selftest --variant B --mutate $(MODEL_CASES) $(MODEL_RANDOM)
+
+# -----------------------------------------------------------------------------
+# Synthesis at the slow corner, one variant a call (make synth VARIANT=a)
+# -----------------------------------------------------------------------------
+synth: check-tools
+	$(if $(filter $(VARIANT),$(VARIANTS)),,$(error VARIANT must be one of: $(VARIANTS)))
+	$(call SYNTH_CMD,$(VARIANT),$(BUILD)/syn/$(VARIANT))
+
+# -----------------------------------------------------------------------------
+# Layout of a synthesized variant, not run in CI (PNR_TARGET picks the last stage)
+# -----------------------------------------------------------------------------
+pnr: check-tools
+	$(if $(filter $(VARIANT),$(VARIANTS)),,$(error VARIANT must be one of: $(VARIANTS)))
+	$(call PNR_CMD,mws_top_$(VARIANT),$(BUILD)/syn/$(VARIANT)/mws_top_$(VARIANT).v,$(BUILD)/pnr/$(VARIANT))
 
 # -----------------------------------------------------------------------------
 # Formal: collector unit at 2 warps and 2 banks (full proof, depth-24 BMC, covers)
