@@ -31,6 +31,7 @@ module mws_writeback_checker
 
     // Buffer state
     input logic [NUM_ENTRIES-1:0]                  waiting_q,
+    input logic [  NUM_SCHED-1:0][   ALU_TAGS-1:0] alu_due,
     input logic [  NUM_SCHED-1:0][   ALU_TAGS-1:0] alu_reserved_q,
     input logic [   SFU_TAGS-1:0]                  sfu_reserved_q,
     input logic [NUM_ENTRIES-1:0]                  arrive,
@@ -79,6 +80,19 @@ module mws_writeback_checker
         alu_rsp_valid[s] |-> alu_reserved_q[s][alu_rsp_tag[s]] &&
         !waiting_q[s*ALU_TAGS+32'(alu_rsp_tag[s])])
     else $error("ALU port %0d result for tag %0d found no reserved entry", s, alu_rsp_tag[s]);
+
+    a_alu_rsp_due :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alu_due[s] == (alu_rsp_valid[s] ? ALU_TAGS'(1) << alu_rsp_tag[s] : '0))
+    else
+      $error(
+          "ALU port %0d result (valid %0b, tag %0d) not %0d cycles after its request, expected %b",
+          s,
+          alu_rsp_valid[s],
+          alu_rsp_tag[s],
+          ALU_LATENCY,
+          alu_due[s]
+      );
 
     a_alu_alloc_free :
     assert property (@(posedge clk) disable iff (!rst_n)

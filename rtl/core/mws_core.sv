@@ -349,6 +349,8 @@ module mws_core
       .issue        (issue_bus),
       .rf           (rf_bus),
       .wb           (wb_bus),
+      .alu_fire     (alu_fire),
+      .alu_fire_tag (alu_req_tag),
       .alu_rsp_valid(alu_rsp_valid),
       .alu_rsp_tag  (alu_rsp_tag),
       .alu_rsp_data (alu_rsp_data),

@@ -19,6 +19,10 @@ module mws_writeback
     mws_rf_if.writer        rf,
     mws_wb_if.writeback     wb,
 
+    // ALU request transfers
+    input logic [NUM_SCHED-1:0]                alu_fire,
+    input logic [NUM_SCHED-1:0][ALU_TAG_W-1:0] alu_fire_tag,
+
     // ALU results
     input logic [NUM_SCHED-1:0]                alu_rsp_valid,
     input logic [NUM_SCHED-1:0][ALU_TAG_W-1:0] alu_rsp_tag,
@@ -52,6 +56,10 @@ module mws_writeback
 
   if (ROW_W != WARP_W + VREG_W - BANK_W) begin : g_bad_row
     $error("ROW_W must hold the warp and the register bits above the bank");
+  end
+
+  if (ALU_LATENCY < 2) begin : g_bad_latency
+    $error("the compare merge picks its target one cycle ahead of the ALU result");
   end
 
   typedef struct packed {
@@ -116,11 +124,43 @@ module mws_writeback
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // ALU arrival shadow
+  // ---------------------------------------------------------------------------
+  // Every result returns exactly ALU_LATENCY cycles after its request
+  // transfer, so its arrival is tracked here from the transfer. Forwarding and
+  // the compare merge use this shadow instead of the result valid and tag,
+  // which keeps the result port out of the select loop. The checker compares
+  // the port with the shadow.
+  logic [NUM_SCHED-1:0][ALU_LATENCY-1:0][ALU_TAGS-1:0] due_q;
+  logic [NUM_SCHED-1:0][   ALU_TAGS-1:0]               alu_due;
+  logic [NUM_SCHED-1:0][   ALU_TAGS-1:0]               alu_due_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      due_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SCHED; s++) begin
+        due_q[s][0] <= alu_fire[s] ? (ALU_TAGS'(1) << alu_fire_tag[s]) : '0;
+        for (int k = 1; k < ALU_LATENCY; k++) begin
+          due_q[s][k] <= due_q[s][k-1];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      alu_due[s]      = due_q[s][ALU_LATENCY-1];
+      alu_due_next[s] = due_q[s][ALU_LATENCY-2];
+    end
+  end
+
   always_comb begin
     for (int s = 0; s < NUM_SCHED; s++) begin
       for (int e = 0; e < ALU_TAGS; e++) begin
         alu_hit[s][e] = alu_rsp_valid[s] && (alu_rsp_tag[s] == ALU_TAG_W'(e));
-        alu_pred_hit[s][e] = alu_hit[s][e] && alu_pred_q[s][e];
+        alu_pred_hit[s][e] = alu_due[s][e] && alu_pred_q[s][e];
         alu_alloc_hit[s][e] = credit.alu_alloc[s] && (credit.alu_free_tag[s] == ALU_TAG_W'(e));
         alu_chain_hit[s][e] = issue.valid[s] && issue.to_coll[s] && issue.chain[s] &&
             (issue.chain_tag[s] == ALU_TAG_W'(e));
@@ -159,20 +199,45 @@ module mws_writeback
   // ---------------------------------------------------------------------------
   // Predicate merges
   // ---------------------------------------------------------------------------
-  target_t [NUM_SCHED-1:0] pred_target;
+  // The compare target is picked one cycle before the result arrives, so only
+  // the result data runs from the port into the predicate file.
+  logic    [NUM_SCHED-1:0][ALU_TAGS-1:0] pred_due;
+  target_t [NUM_SCHED-1:0]               pred_target;
+  logic    [NUM_SCHED-1:0]               pred_valid_q;
+  target_t [NUM_SCHED-1:0]               pred_target_q;
 
   always_comb begin
     for (int s = 0; s < NUM_SCHED; s++) begin
+      pred_due[s]    = alu_due_next[s] & alu_pred_q[s];
       pred_target[s] = '0;
       for (int e = 0; e < ALU_TAGS; e++) begin
-        pred_target[s] |= target_q[s*ALU_TAGS+e] & {$bits(target_t) {alu_pred_hit[s][e]}};
+        pred_target[s] |= target_q[s*ALU_TAGS+e] & {$bits(target_t) {pred_due[s][e]}};
       end
-      wb.pwr_valid[s] = |alu_pred_hit[s];
-      wb.pwr_warp[s]  = pred_target[s].warp;
-      wb.pwr_reg[s]   = pred_target[s].dst[PREG_W-1:0];
-      wb.pwr_mask[s]  = pred_target[s].mask;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pred_valid_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SCHED; s++) begin
+        pred_valid_q[s] <= |pred_due[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pred_target_q <= pred_target;
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      wb.pwr_valid[s] = pred_valid_q[s];
+      wb.pwr_warp[s]  = pred_target_q[s].warp;
+      wb.pwr_reg[s]   = pred_target_q[s].dst[PREG_W-1:0];
+      wb.pwr_mask[s]  = pred_target_q[s].mask;
       wb.pwr_data[s]  = alu_rsp_data[s][NUM_LANES-1:0];
-      pwrite_pc[s]    = pred_target[s].pc;
+      pwrite_pc[s]    = pred_target_q[s].pc;
     end
   end
 
@@ -183,7 +248,7 @@ module mws_writeback
     for (int s = 0; s < NUM_SCHED; s++) begin
       for (int e = 0; e < ALU_TAGS; e++) begin
         wb.fwd_ok[s][e] = alu_reserved_q[s][e] && !waiting_q[s*ALU_TAGS+e] &&
-            !alu_hit[s][e] && !alu_superseded_q[s][e] && alu_full_q[s][e] && !alu_pred_q[s][e];
+            !alu_due[s][e] && !alu_superseded_q[s][e] && alu_full_q[s][e] && !alu_pred_q[s][e];
         wb.fwd_warp[s][e] = target_q[s*ALU_TAGS+e].warp;
         wb.fwd_reg[s][e] = target_q[s*ALU_TAGS+e].dst;
       end
@@ -248,7 +313,7 @@ module mws_writeback
     lsu_slot = '0;
     for (int k = LSU_RESULTS - 1; k >= 0; k--) begin
       if (lsu_free[k]) begin
-        lsu_slot = '0;
+        lsu_slot    = '0;
         lsu_slot[k] = 1'b1;
       end
     end
