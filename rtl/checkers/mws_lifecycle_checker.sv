@@ -153,6 +153,12 @@ module mws_lifecycle_checker
   assert property (wb.lderr_valid |-> warps.occupied[wb.lderr_warp])
   else $error("lifecycle: load error for free slot %0d", wb.lderr_warp);
 
+  // The drain rule leans on this: a warp never frees its slot in the cycle of
+  // its own load error.
+  a_load_error_pending :
+  assert property (wb.lderr_valid |-> !sb.clear[wb.lderr_warp])
+  else $error("lifecycle: load error for warp %0d with a clear scoreboard", wb.lderr_warp);
+
   // ===========================================================================
   // Per-warp state
   // ===========================================================================

@@ -195,8 +195,10 @@ module mws_lifecycle
                              && !group_release[warp_wg[w]];
     assign finish_now[w] = (state[w] == WARP_DRAINING) && !finished[w] && !warp_busy[w];
     assign move_now[w] = finish_now[w] && arrived[w];
+    // A failed load keeps its destination pending until the end of its
+    // response cycle, so sb.clear already holds the drain back in that cycle.
     assign drained[w]      = (state[w] == WARP_DRAINING) && !warp_busy[w] && sb.clear[w]
-                             && !fetch_pending[w] && !load_error[w];
+                             && !fetch_pending[w];
     assign push_want[w] = drained[w] && record_valid[w];
     assign free_now[w] = drained[w] && (!record_valid[w] || push_grant[w]);
   end
