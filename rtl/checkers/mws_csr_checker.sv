@@ -15,6 +15,7 @@ module mws_csr_checker
     input logic                  apb_psel,
     input logic                  apb_penable,
     input logic                  apb_pwrite,
+    input logic [APB_ADDR_W-1:0] apb_paddr,
     input logic [APB_DATA_W-1:0] apb_prdata,
     input logic                  apb_pready,
     input logic                  apb_pslverr,
@@ -63,6 +64,11 @@ module mws_csr_checker
   a_apb_order :
   assert property (apb_psel && !apb_penable |=> apb_psel && apb_penable)
   else $error("csr: setup phase not followed by an access phase");
+
+  // The address decode is registered in the setup phase.
+  a_apb_setup :
+  assert property (access |-> $past(apb_psel && !apb_penable) && $stable(apb_paddr))
+  else $error("csr: access phase without a setup phase at the same address");
 
   // ===========================================================================
   // Interrupt and control

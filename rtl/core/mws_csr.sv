@@ -80,31 +80,54 @@ module mws_csr
   end
 
   // ===========================================================================
-  // Access decode
+  // Address decode
   // ===========================================================================
-  logic                                                   access;
-  logic                                                   write_ok;
-  logic                                                   read_ok;
-  logic                                                   mapped;
-  logic                                                   read_only;
-  logic                                                   error;
-  logic [APB_ADDR_W-1:0]                                  address;
-  logic [APB_DATA_W-1:0]                                  read_data;
+  typedef enum logic [3:0] {
+    SEL_NONE          = 4'd0,
+    SEL_ID            = 4'd1,
+    SEL_CONFIG        = 4'd2,
+    SEL_CTRL          = 4'd3,
+    SEL_STATUS        = 4'd4,
+    SEL_WARP_OCCUPIED = 4'd5,
+    SEL_WARP_ACTIVE   = 4'd6,
+    SEL_WARP_BARRIER  = 4'd7,
+    SEL_WARP_HALTED   = 4'd8,
+    SEL_FAULT_INFO    = 4'd9,
+    SEL_FAULT_PC      = 4'd10,
+    SEL_FAULT_MASK    = 4'd11,
+    SEL_FAULT_POP     = 4'd12,
+    SEL_COUNTER       = 4'd13
+  } select_e;
 
-  logic                                                   counter_hit;
-  logic [   SCHED_W-1:0]                                  counter_sched;
-  logic [   INDEX_W-1:0]                                  counter_index;
-  logic                                                   counter_high;
+  logic                                                      setup;
+  logic    [APB_ADDR_W-1:0]                                  address;
+  select_e                                                   select;
+  logic                                                      counter_hit;
+  logic    [   SCHED_W-1:0]                                  counter_sched;
+  logic    [   INDEX_W-1:0]                                  counter_index;
 
-  logic                                                   ctrl_issue_en;
-  logic                                                   ctrl_irq_en;
-  logic                                                   ctrl_freeze;
-  logic                                                   counter_clear;
+  select_e                                                   select_q;
+  logic    [   SCHED_W-1:0]                                  counter_sched_q;
+  logic    [   INDEX_W-1:0]                                  counter_index_q;
+  logic                                                      counter_high_q;
 
-  logic [ NUM_SCHED-1:0][NUM_COUNTERS-1:0][COUNTER_W-1:0] count_value;
-  logic [ NUM_SCHED-1:0][NUM_COUNTERS-1:0][   HOLD_W-1:0] count_hold;
+  logic                                                      access;
+  logic                                                      write_ok;
+  logic                                                      read_ok;
+  logic                                                      mapped;
+  logic                                                      read_only;
+  logic                                                      error;
+  logic    [APB_DATA_W-1:0]                                  read_data;
 
-  assign access  = rst_n && apb_psel && apb_penable;
+  logic                                                      ctrl_issue_en;
+  logic                                                      ctrl_irq_en;
+  logic                                                      ctrl_freeze;
+  logic                                                      counter_clear;
+
+  logic    [ NUM_SCHED-1:0][NUM_COUNTERS-1:0][COUNTER_W-1:0] count_value;
+  logic    [ NUM_SCHED-1:0][NUM_COUNTERS-1:0][   HOLD_W-1:0] count_hold;
+
+  assign setup   = apb_psel && !apb_penable;
   assign address = {apb_paddr[APB_ADDR_W-1:2], 2'b00};
 
   if (NUM_SCHED > 1) begin : g_sched_field
@@ -114,10 +137,47 @@ module mws_csr
   end
 
   assign counter_index = apb_paddr[6:3];
-  assign counter_high = apb_paddr[2];
   assign counter_hit   = (apb_paddr[APB_ADDR_W-1:8] == COUNTER_PAGE)
                          && (32'(apb_paddr[7]) < NUM_SCHED)
                          && (32'(counter_index) < NUM_COUNTERS);
+
+  always_comb begin
+    unique case (address)
+      ADDR_ID:            select = SEL_ID;
+      ADDR_CONFIG:        select = SEL_CONFIG;
+      ADDR_CTRL:          select = SEL_CTRL;
+      ADDR_STATUS:        select = SEL_STATUS;
+      ADDR_WARP_OCCUPIED: select = SEL_WARP_OCCUPIED;
+      ADDR_WARP_ACTIVE:   select = SEL_WARP_ACTIVE;
+      ADDR_WARP_BARRIER:  select = SEL_WARP_BARRIER;
+      ADDR_WARP_HALTED:   select = SEL_WARP_HALTED;
+      ADDR_FAULT_INFO:    select = SEL_FAULT_INFO;
+      ADDR_FAULT_PC:      select = SEL_FAULT_PC;
+      ADDR_FAULT_MASK:    select = SEL_FAULT_MASK;
+      ADDR_FAULT_POP:     select = SEL_FAULT_POP;
+      default:            select = counter_hit ? SEL_COUNTER : SEL_NONE;
+    endcase
+  end
+
+  // The address is held from the setup phase, so it is decoded there and the
+  // access phase uses the registered result. A setup phase in a reset cycle
+  // is still decoded, because its access can complete in the first cycle
+  // after reset.
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      select_q        <= select;
+      counter_sched_q <= counter_sched;
+      counter_index_q <= counter_index;
+      counter_high_q  <= apb_paddr[2];
+    end else if (!rst_n) begin
+      select_q <= SEL_NONE;
+    end
+  end
+
+  // ===========================================================================
+  // Access
+  // ===========================================================================
+  assign access = rst_n && apb_psel && apb_penable;
 
   // Counter word, a plain select so no index runs past the array
   logic [APB_DATA_W-1:0] counter_word;
@@ -126,9 +186,9 @@ module mws_csr
     counter_word = '0;
     for (int s = 0; s < NUM_SCHED; s++) begin
       for (int k = 0; k < NUM_COUNTERS; k++) begin
-        if (counter_sched == SCHED_W'(s) && counter_index == INDEX_W'(k)) begin
-          counter_word = counter_high ? APB_DATA_W'(count_hold[s][k])
-                                      : count_value[s][k][APB_DATA_W-1:0];
+        if (counter_sched_q == SCHED_W'(s) && counter_index_q == INDEX_W'(k)) begin
+          counter_word = counter_high_q ? APB_DATA_W'(count_hold[s][k])
+                                        : count_value[s][k][APB_DATA_W-1:0];
         end
       end
     end
@@ -138,26 +198,26 @@ module mws_csr
     mapped    = 1'b1;
     read_only = 1'b1;
     read_data = '0;
-    unique case (address)
-      ADDR_ID:            read_data = ID_VALUE;
-      ADDR_CONFIG:        read_data = CONFIG_VALUE;
-      ADDR_CTRL: begin
+    unique case (select_q)
+      SEL_ID:            read_data = ID_VALUE;
+      SEL_CONFIG:        read_data = CONFIG_VALUE;
+      SEL_CTRL: begin
         read_only                  = 1'b0;
         read_data[CTRL_ISSUE_EN]   = ctrl_issue_en;
         read_data[CTRL_IRQ_EN]     = ctrl_irq_en;
         read_data[CTRL_CNT_FREEZE] = ctrl_freeze;
       end
-      ADDR_STATUS: begin
+      SEL_STATUS: begin
         read_data[0]   = |warps.occupied;
         read_data[1]   = fault.head_valid;
         read_data[2]   = fault.full;
         read_data[7:4] = fault.count;
       end
-      ADDR_WARP_OCCUPIED: read_data = warps.occupied;
-      ADDR_WARP_ACTIVE:   read_data = pool.active;
-      ADDR_WARP_BARRIER:  read_data = warps.barrier;
-      ADDR_WARP_HALTED:   read_data = warps.halted;
-      ADDR_FAULT_INFO: begin
+      SEL_WARP_OCCUPIED: read_data = warps.occupied;
+      SEL_WARP_ACTIVE:   read_data = pool.active;
+      SEL_WARP_BARRIER:  read_data = warps.barrier;
+      SEL_WARP_HALTED:   read_data = warps.halted;
+      SEL_FAULT_INFO: begin
         if (fault.head_valid) begin
           read_data[31]    = 1'b1;
           read_data[30]    = fault.head_rec.more;
@@ -166,21 +226,19 @@ module mws_csr
           read_data[12:8]  = fault.head_rec.warp;
         end
       end
-      ADDR_FAULT_PC: begin
+      SEL_FAULT_PC: begin
         if (fault.head_valid) begin
           read_data[PC_W-1:0] = fault.head_rec.pc;
         end
       end
-      ADDR_FAULT_MASK: begin
+      SEL_FAULT_MASK: begin
         if (fault.head_valid) begin
           read_data[NUM_LANES-1:0] = fault.head_rec.mask;
         end
       end
-      ADDR_FAULT_POP:     read_only = 1'b0;
-      default: begin
-        mapped    = counter_hit;
-        read_data = counter_word;
-      end
+      SEL_FAULT_POP:     read_only = 1'b0;
+      SEL_COUNTER:       read_data = counter_word;
+      default:           mapped = 1'b0;
     endcase
   end
 
@@ -197,9 +255,9 @@ module mws_csr
   // ===========================================================================
   logic ctrl_write;
 
-  assign ctrl_write    = write_ok && (address == ADDR_CTRL);
+  assign ctrl_write    = write_ok && (select_q == SEL_CTRL);
   assign counter_clear = ctrl_write && apb_pwdata[CTRL_CNT_CLEAR];
-  assign fault.pop     = write_ok && (address == ADDR_FAULT_POP);
+  assign fault.pop     = write_ok && (select_q == SEL_FAULT_POP);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -251,8 +309,8 @@ module mws_csr
     for (genvar k = 0; k < NUM_COUNTERS; k++) begin : g_counter
       logic low_read;
 
-      assign low_read = read_ok && counter_hit && !counter_high
-                        && (counter_sched == SCHED_W'(s)) && (counter_index == INDEX_W'(k));
+      assign low_read = read_ok && (select_q == SEL_COUNTER) && !counter_high_q
+                        && (counter_sched_q == SCHED_W'(s)) && (counter_index_q == INDEX_W'(k));
 
       // Clear beats increment and freeze
       always_ff @(posedge clk) begin
