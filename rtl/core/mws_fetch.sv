@@ -194,28 +194,35 @@ module mws_fetch
   // ---------------------------------------------------------------------------
   pc_t  response_pc;
   logic response_odd;
+  dec_t lower_entry;
+  dec_t upper_entry;
 
   assign response_pc  = pc[ic_rsp_warp];
   assign response_odd = response_pc[0];
 
-  mws_decode u_decode_first (
-      .word       (response_odd ? ic_rsp_data[IC_DATA_W-1:INSTR_W] : ic_rsp_data[INSTR_W-1:0]),
-      .pc         (response_pc),
+  // Both words are decoded and the entry is picked afterwards, which keeps the
+  // PC lookup of the responding warp off the decoder input.
+  mws_decode u_decode_lower (
+      .word       (ic_rsp_data[INSTR_W-1:0]),
+      .pc         ({response_pc[PC_W-1:1], 1'b0}),
       .fetch_error(ic_rsp_error),
-      .entry      (fetch.push_entry[0])
+      .entry      (lower_entry)
   );
 
-  mws_decode u_decode_second (
+  mws_decode u_decode_upper (
       .word       (ic_rsp_data[IC_DATA_W-1:INSTR_W]),
       .pc         ({response_pc[PC_W-1:1], 1'b1}),
       .fetch_error(ic_rsp_error),
-      .entry      (fetch.push_entry[1])
+      .entry      (upper_entry)
   );
 
+  assign fetch.push_entry[0] = response_odd ? upper_entry : lower_entry;
+  assign fetch.push_entry[1] = upper_entry;
+
   // A response for a warp that exited or halted meanwhile is dropped.
-  assign fetch.push_valid = rst_n && ic_rsp_valid && warps.running[ic_rsp_warp];
-  assign fetch.push_warp  = ic_rsp_warp;
-  assign fetch.push_pair  = !response_odd;
+  assign fetch.push_valid    = rst_n && ic_rsp_valid && warps.running[ic_rsp_warp];
+  assign fetch.push_warp     = ic_rsp_warp;
+  assign fetch.push_pair     = !response_odd;
 
   // ---------------------------------------------------------------------------
   // Per-warp state
