@@ -88,13 +88,25 @@ def make_copy(root, folder):
                     ignore=shutil.ignore_patterns("mutants", "__pycache__"))
 
 
+def find_line(lines, row):
+    """Index of the row's old text: its recorded line, else the nearest line
+    that holds exactly that text (edits above it move it), else None."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    hits = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+    if not hits:
+        return None
+    return min(hits, key=lambda i: abs(i - index))
+
+
 def apply(folder, row):
-    """Writes the new text over the old one, or returns False if the line moved."""
+    """Writes the new text over the old one, or returns False if it is gone."""
     path = os.path.join(folder, row["file"])
     with open(path, encoding="utf-8") as handle:
         lines = handle.readlines()
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    index = find_line(lines, row)
+    if index is None:
         return False
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
@@ -109,8 +121,7 @@ def line_present(root, row):
         return False
     with open(path, encoding="utf-8") as handle:
         lines = handle.readlines()
-    index = int(row["line"]) - 1
-    return index < len(lines) and lines[index].strip() == row["old"]
+    return find_line(lines, row) is not None
 
 
 # -----------------------------------------------------------------------------
