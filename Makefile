@@ -14,7 +14,7 @@ LINT_FILES     = -f rtl/mws_$(1).f -f rtl/mws_macro_model.f
 #   DECLFILENAME  interfaces and the macro model are named by their role, not their file
 LINT_WAIVERS  := -Wno-DECLFILENAME
 
-.PHONY: all lint elab test formal synth pnr mutants mutants-draw model-selftest check-tools $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
+.PHONY: all lint elab test coverage formal synth pnr mutants mutants-draw model-selftest check-tools $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
 
 all: lint test elab
 
@@ -48,6 +48,19 @@ test: check-tools model-selftest
 	  MWS_UNIT_SIM_CMD='$(UNIT_SIM_CMD)' \
 	  python3 dv/run_tests.py --build $(BUILD)/test $(if $(ONLY),--only '$(ONLY)') \
 	  $(if $(VARIANT),--variant $(VARIANT))
+
+# -----------------------------------------------------------------------------
+# Coverage: Verilator line, branch and cover point figures
+# -----------------------------------------------------------------------------
+# The report is printed even when a run failed, and the target then fails.
+COVERAGE_JOBS ?= $(shell nproc)
+
+coverage:
+	python3 dv/coverage/coverage_run.py --build $(BUILD)/coverage --jobs $(COVERAGE_JOBS) \
+	  --model $(MODEL_SOURCES) \
+	  $(if $(ONLY),--only '$(ONLY)'); \
+	status=$$?; \
+	python3 dv/coverage/coverage_report.py --build $(BUILD)/coverage && exit $$status
 
 # -----------------------------------------------------------------------------
 # Mutation testing on scratch copies of the RTL

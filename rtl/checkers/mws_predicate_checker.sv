@@ -53,9 +53,11 @@ module mws_predicate_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       pwr_valid[0] && pwr_valid[1] |-> pwr_warp[0] != pwr_warp[1] || pwr_reg[0] != pwr_reg[1]);
 
-    c_merge_same_warp :
-    cover property (@(posedge clk) disable iff (!rst_n)
-      pwr_valid[0] && pwr_valid[1] && pwr_warp[0] == pwr_warp[1]);
+    // Port s serves only the warps of scheduler s, so two merges in one cycle
+    // always belong to different warps.
+    a_merge_other_warp :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_valid[0] && pwr_valid[1] |-> pwr_warp[0] != pwr_warp[1]);
   end
 
   // ---------------------------------------------------------------------------
