@@ -137,6 +137,15 @@ slot then captures the value from the ALU result port by tag. A producer with a
 partial mask is not forwardable, because the lanes it leaves must come from
 the bank. Each ALU port serves one scheduler, so forwarding stays within it.
 
+The ALU returns every result exactly 4 cycles after its request transfer, so
+the writeback unit predicts each arrival with a 4-stage shift register per ALU
+port, loaded at the transfer. The "arrives this cycle" term of forwarding and
+the compare merge into the predicate file are taken from this prediction, and
+the result port carries only data into them. A bound assertion checks that the
+result valid and tag match the prediction. The compare target is picked one
+cycle before the result arrives, so the merge in the arrival cycle needs only
+the result bits and the registered guard mask.
+
 5.3 Accumulate Chain
 --------------------
 
@@ -199,10 +208,14 @@ unless its pipe is saturated.
 A warp is ready when its head is valid, it is not blocked, its dependencies are
 clear (or only its guard, for an elided or control instruction), a collector is
 free, the SFU or LSU quota allows the instruction, a load finds a free tag, and
-no older SFU or LSU instruction of the warp is still in a collector. At most
-two collectors per scheduler may hold SFU instructions, and at most two may
-hold loads or stores. With the last two rules, a busy SFU or LSU, or exhausted
-tags, cannot fill the collectors with younger instructions held behind it.
+no older SFU or LSU instruction of the warp is still in a collector while the
+scheduler holds a follower. A follower is an instruction selected past such an
+older instruction of its own warp. The issue stage marks it with a bit per
+collector, written at every allocation, and a follower counts as held while
+its collector is busy. At most two collectors per scheduler may hold SFU
+instructions, and at most two may hold loads or stores. With these rules, a
+busy SFU or LSU holds back at most one younger instruction per scheduler in the
+collectors, and exhausted tags hold back none.
 
 7. Operand Collection
 =====================
@@ -299,12 +312,14 @@ full queue therefore holds back the slot, never the record.
 
 The APB4 slave has no wait states. It holds the identification, configuration,
 control and status registers, the warp state bitmaps, the head of the fault
-queue and the counters. Each scheduler has eleven 48-bit counters. A priority
-encoder picks the single stall cause of a cycle in which the scheduler selects
-nothing, in the order bank conflict, collector, short dependency, long
-dependency, barrier, empty buffer and no warp. Each collector keeps a bit
-recording that one of its reads was denied by a conflict during its current
-occupancy, which the bank-conflict cause needs.
+queue and the counters. The address is decoded in the setup phase and the
+result is registered for the access phase, which still completes in its first
+cycle. Each scheduler has eleven 48-bit counters. A priority encoder picks the
+single stall cause of a cycle in which the scheduler selects nothing, in the
+order bank conflict, collector, short dependency, long dependency, barrier,
+empty buffer and no warp. Each collector keeps a bit recording that one of its
+reads was denied by a conflict during its current occupancy, which the
+bank-conflict cause needs.
 
 13. Register File
 =================
@@ -344,6 +359,9 @@ the Malvasia-WS requirements.
 * With 8 warps on a chained convolution, 5-cycle chains allow up to 8/5
   instructions per cycle from dependencies alone, so the collectors, banks and
   the single ALU port of variant A set the limit.
+* A follower lets one warp per scheduler select past its own load, store or
+  SFU instruction while that instruction is still in a collector, which would
+  otherwise cost the warp 3 cycles. It matters most with 4 warps per scheduler.
 * A woken warp is selectable within 4 cycles of its write when a slot is free.
 * A ready active warp waits at most 16 cycles unless its pipe is saturated.
 

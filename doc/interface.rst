@@ -832,7 +832,14 @@ bound for a collector, all of these also hold:
 * For a load or store, fewer than 2 collectors of the scheduler hold LSU
   instructions.
 * For a load, a load tag is free. The tag is reserved at selection.
-* No older SFU or LSU instruction of the same warp is still in a collector.
+* While the scheduler holds a follower, no older SFU or LSU instruction of the
+  same warp is still in a collector.
+
+An instruction selected while an older SFU or LSU instruction of its warp is
+still in a collector is a follower. It is held from the next cycle until its
+collector is free again, and a scheduler holds at most one follower at a time.
+A stalled SFU or LSU therefore keeps at most one younger instruction per
+scheduler waiting in a collector behind it.
 
 In variant B the load tags are shared. In each cycle the scheduler favoured by
 a bit that alternates every cycle counts a tag as free when one is free, and
@@ -1207,7 +1214,7 @@ Counter                       Condition
 ``STALL_SHORT``               Some active warp with a valid head waits on a
                               pending ALU or compare result, or on an older SFU
                               or LSU instruction of its own still in a
-                              collector.
+                              collector while a follower is held.
 ``STALL_LONG``                Some active warp waits on a pending load or SFU
                               result, or a warp leaves the active pool in this
                               cycle because of one.

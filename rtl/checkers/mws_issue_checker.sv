@@ -26,6 +26,8 @@ module mws_issue_checker
     input logic [COLL_PER_SCHED-1:0] coll_free,
     input logic [COLL_PER_SCHED-1:0] coll_sfu,
     input logic [COLL_PER_SCHED-1:0] coll_lsu,
+    input logic [   LOCAL_WARPS-1:0] warp_long,
+    input logic [COLL_PER_SCHED-1:0] follower_q,
     input logic                      tag_avail,
 
     input logic                   issue_valid,
@@ -143,6 +145,11 @@ module mws_issue_checker
   a_load_tag :
   assert property (issue_to_coll && issue_entry.iclass == CLASS_LOAD |-> tag_avail)
   else $error("issue %0d: load issued without a tag", SCHED);
+
+  // One follower of an SFU or LSU instruction at a time
+  a_follower_alone :
+  assert property (issue_to_coll && (pick & warp_long) != '0 |-> (follower_q & ~coll_free) == '0)
+  else $error("issue %0d: second follower of an SFU or LSU instruction", SCHED);
 
   // ---------------------------------------------------------------------------
   // Control outcome hold

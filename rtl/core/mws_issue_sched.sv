@@ -88,27 +88,34 @@ module mws_issue_sched
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  logic     [LOCAL_WARPS-1:0]             last_q;
-  logic     [LOCAL_WARPS-1:0]             hold_q;
-  logic     [LOCAL_WARPS-1:0][WAIT_W-1:0] wait_q;
-  reserve_t                               reserve_q;
-  logic     [LOCAL_WARPS-1:0]             reserve_warp_q;
+  logic     [   LOCAL_WARPS-1:0]             last_q;
+  logic     [   LOCAL_WARPS-1:0]             hold_q;
+  logic     [   LOCAL_WARPS-1:0][WAIT_W-1:0] wait_q;
+  reserve_t                                  reserve_q;
+  logic     [   LOCAL_WARPS-1:0]             reserve_warp_q;
+  logic     [COLL_PER_SCHED-1:0]             follower_q;
 
   // ---------------------------------------------------------------------------
   // Shared resources
   // ---------------------------------------------------------------------------
-  logic                                   coll_any;
-  logic     [     COLL_W-1:0]             coll_pick;
-  logic     [    COUNT_W-1:0]             sfu_count;
-  logic     [    COUNT_W-1:0]             lsu_count;
-  logic                                   sfu_full;
-  logic                                   lsu_full;
+  logic                                      coll_any;
+  logic     [        COLL_W-1:0]             coll_pick;
+  logic     [COLL_PER_SCHED-1:0]             coll_onehot;
+  logic     [       COUNT_W-1:0]             sfu_count;
+  logic     [       COUNT_W-1:0]             lsu_count;
+  logic                                      sfu_full;
+  logic                                      lsu_full;
+  logic                                      follower_held;
 
   always_comb begin
-    coll_any  = |coll_free;
-    coll_pick = COLL_W'(COLL_BASE);
+    coll_any    = |coll_free;
+    coll_pick   = COLL_W'(COLL_BASE);
+    coll_onehot = '0;
     for (int k = COLL_PER_SCHED - 1; k >= 0; k--) begin
-      if (coll_free[k]) coll_pick = COLL_W'(COLL_BASE + k);
+      if (coll_free[k]) begin
+        coll_pick   = COLL_W'(COLL_BASE + k);
+        coll_onehot = COLL_PER_SCHED'(1) << k;
+      end
     end
   end
 
@@ -122,6 +129,8 @@ module mws_issue_sched
     sfu_full = sfu_count >= COUNT_W'(COLL_SFU_QUOTA);
     lsu_full = lsu_count >= COUNT_W'(COLL_LSU_QUOTA);
   end
+
+  assign follower_held = |(follower_q & ~coll_free);
 
   // ---------------------------------------------------------------------------
   // Head classification
@@ -181,7 +190,7 @@ module mws_issue_sched
 
       if (is_fault[i]) dep_ok[i] = 1'b1;
       else if (guard_only[i]) dep_ok[i] = guard_ready[i];
-      else dep_ok[i] = dep_ready[i] && !warp_long[i];
+      else dep_ok[i] = dep_ready[i] && !(warp_long[i] && follower_held);
 
       short_res[i] = coll_bound[i] && (!coll_any || (needs_sfu[i] && sfu_full) ||
                                        (needs_lsu[i] && lsu_full) || (needs_tag[i] && !tag_avail));
@@ -351,6 +360,22 @@ module mws_issue_sched
     end else begin
       reserve_q      <= reserve_d;
       reserve_warp_q <= top_short;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Followers of SFU and LSU instructions
+  // ---------------------------------------------------------------------------
+  // A follower is an instruction selected while an older SFU or LSU instruction
+  // of its warp was still in a collector. Only one may be held at a time, so a
+  // stalled SFU or LSU ties up at most one collector beyond its quota.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      follower_q <= '0;
+    end else begin
+      for (int k = 0; k < COLL_PER_SCHED; k++) begin
+        if (issue_to_coll && coll_onehot[k]) follower_q[k] <= |(pick & warp_long);
+      end
     end
   end
 

@@ -95,12 +95,14 @@ module tb_mws_issue
   int   ref_greedy  [NUM_SCHED];
   bit   ref_res     [NUM_SCHED] [4];
   int   ref_res_warp[NUM_SCHED];
+  bit   ref_follow  [NUM_SCHED] [COLL_PER_SCHED];
 
   int   nxt_wait    [NUM_WARPS];
   bit   nxt_hold    [NUM_WARPS];
   int   nxt_greedy  [NUM_SCHED];
   bit   nxt_res     [NUM_SCHED] [4];
   int   nxt_res_warp[NUM_SCHED];
+  bit   nxt_follow  [NUM_SCHED] [COLL_PER_SCHED];
 
   localparam int RES_COLL = 0;
   localparam int RES_SFU = 1;
@@ -135,6 +137,8 @@ module tb_mws_issue
   int                     n_res        [        4];
   int                     n_divergent;
   int                     n_hold_block;
+  int                     n_follow;
+  int                     n_held_out;
 
   function automatic int sched_of(int w);
     return (NUM_SCHED == 1) ? 0 : (w % NUM_SCHED);
@@ -404,11 +408,19 @@ module tb_mws_issue
     return pool.active[w] && head.valid[w] && warps.running[w] && !warps.barrier[w] && !ref_hold[w];
   endfunction
 
+  // A busy collector of the scheduler holds a follower of an SFU or LSU instruction
+  function automatic bit follower_held(int s);
+    for (int k = 0; k < COLL_PER_SCHED; k++) begin
+      if (ref_follow[s][k] && !coll.free[s*COLL_PER_SCHED+k]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit deps_met(int w);
     dec_t e = head.entry[w];
     if (e.fault != FAULT_NONE) return 1'b1;
     if (e.iclass == CLASS_CTRL || pred.guard_mask[w] == '0) return sb.guard_ready[w];
-    return sb.dep_ready[w] && !coll.warp_long[w];
+    return sb.dep_ready[w] && !(coll.warp_long[w] && follower_held(sched_of(w)));
   endfunction
 
   // Longest wait first, then launch age
@@ -456,6 +468,7 @@ module tb_mws_issue
       end
 
       // Outcome
+      for (int k = 0; k < COLL_PER_SCHED; k++) nxt_follow[s][k] = ref_follow[s][k];
       exp_valid[s] = pick >= 0;
       exp_warp[s]  = pick;
       exp_code[s]  = FAULT_NONE;
@@ -481,6 +494,8 @@ module tb_mws_issue
           end
         end else begin
           exp_outcome[s] = OUT_COLL;
+          if (coll.warp_long[pick]) n_follow++;
+          nxt_follow[s][exp_coll[s]-s*COLL_PER_SCHED] = coll.warp_long[pick];
         end
         nxt_hold[pick] = exp_outcome[s] == OUT_FAULT ||
             (exp_outcome[s] == OUT_TAKEN && (e.ctrl == CTRL_EXIT || e.ctrl == CTRL_BAR));
@@ -553,6 +568,7 @@ module tb_mws_issue
       ref_greedy[s]   = -1;
       ref_res_warp[s] = -1;
       for (int r = 0; r < 4; r++) ref_res[s][r] = 1'b0;
+      for (int k = 0; k < COLL_PER_SCHED; k++) ref_follow[s][k] = 1'b0;
     end
   endtask
 
@@ -564,6 +580,7 @@ module tb_mws_issue
     for (int s = 0; s < NUM_SCHED; s++) begin
       ref_greedy[s]   = nxt_greedy[s];
       ref_res_warp[s] = nxt_res_warp[s];
+      for (int k = 0; k < COLL_PER_SCHED; k++) ref_follow[s][k] = nxt_follow[s][k];
       for (int r = 0; r < 4; r++) begin
         ref_res[s][r] = nxt_res[s][r];
         if (nxt_res[s][r]) n_res[r]++;
@@ -580,6 +597,8 @@ module tb_mws_issue
     end
     for (int w = 0; w < NUM_WARPS; w++) begin
       if (ref_hold[w] && pool.active[w] && head.valid[w]) n_hold_block++;
+      if (coll.warp_long[w] && follower_held(sched_of(w)) && sb.dep_ready[w] && unblocked(w))
+        n_held_out++;
     end
   endtask
 
@@ -692,6 +711,7 @@ module tb_mws_issue
     for (int k = 0; k < 8; k++) if (n_stall[k] == 0) n_missing++;
     for (int k = 0; k < 4; k++) if (n_res[k] == 0) n_missing++;
     if (n_override == 0 || n_greedy == 0 || n_divergent == 0 || n_hold_block == 0) n_missing++;
+    if (n_follow == 0 || n_held_out == 0) n_missing++;
 
     $display("outcomes coll %0d elided %0d taken %0d fault %0d (divergent %0d)", n_outcome[0],
              n_outcome[1], n_outcome[2], n_outcome[3], n_divergent);
@@ -701,6 +721,8 @@ module tb_mws_issue
         n_stall[7]);
     $display("override %0d greedy %0d hold %0d reserve coll %0d sfu %0d lsu %0d tag %0d",
              n_override, n_greedy, n_hold_block, n_res[0], n_res[1], n_res[2], n_res[3]);
+    $display("followers of SFU or LSU %0d, blocked by a held follower %0d", n_follow,
+             n_held_out);
     if (n_missing != 0) begin
       $display("%0d coverage goals not reached", n_missing);
       n_errors++;
