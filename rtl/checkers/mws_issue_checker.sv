@@ -24,11 +24,22 @@ module mws_issue_checker
     input logic [   LOCAL_WARPS-1:0] starving,
     input logic [   LOCAL_WARPS-1:0] last_q,
     input logic [COLL_PER_SCHED-1:0] coll_free,
-    input logic [COLL_PER_SCHED-1:0] coll_sfu,
-    input logic [COLL_PER_SCHED-1:0] coll_lsu,
     input logic [   LOCAL_WARPS-1:0] warp_long,
-    input logic [COLL_PER_SCHED-1:0] follower_q,
+    input logic [   LOCAL_WARPS-1:0] behind_sfu,
+    input logic [   LOCAL_WARPS-1:0] behind_lsu,
+    input logic [COLL_PER_SCHED-1:0] follow_sfu_q,
+    input logic [COLL_PER_SCHED-1:0] follow_lsu_q,
+    input logic [COLL_PER_SCHED-1:0] sfu_place,
+    input logic [COLL_PER_SCHED-1:0] lsu_place,
     input logic                      tag_avail,
+    input logic                      tag_held,
+    input logic [   LOCAL_WARPS-1:0] tag_holder,
+    input logic [   LOCAL_WARPS-1:0] live,
+    input logic [   LOCAL_WARPS-1:0] dep_ready,
+    input logic [   LOCAL_WARPS-1:0] coll_bound,
+    input logic [   LOCAL_WARPS-1:0] short_res,
+    input logic [   LOCAL_WARPS-1:0] tag_out,
+    input logic [   LOCAL_WARPS-1:0] follow_wait,
 
     input logic                   issue_valid,
     input logic   [   WARP_W-1:0] issue_warp,
@@ -130,15 +141,18 @@ module mws_issue_checker
   assert property (issue_to_coll |-> coll_free[LOCAL_COLL_W'(issue_coll-COLL_W'(COLL_BASE))])
   else $error("issue %0d: collector %0d not free", SCHED, issue_coll);
 
+  // A held follower takes a place of the pipe its older instruction waits for
   a_sfu_quota :
-  assert property (issue_to_coll && issue_entry.pipe == PIPE_SFU |-> $countones(
-      coll_sfu
+  assert property (issue_to_coll && (issue_entry.pipe == PIPE_SFU || (pick & behind_sfu) != '0)
+                   |-> $countones(
+      sfu_place
   ) < COLL_SFU_QUOTA)
   else $error("issue %0d: SFU quota exceeded", SCHED);
 
   a_lsu_quota :
-  assert property (issue_to_coll && issue_entry.pipe == PIPE_LSU |-> $countones(
-      coll_lsu
+  assert property (issue_to_coll && (issue_entry.pipe == PIPE_LSU || (pick & behind_lsu) != '0)
+                   |-> $countones(
+      lsu_place
   ) < COLL_LSU_QUOTA)
   else $error("issue %0d: LSU quota exceeded", SCHED);
 
@@ -146,9 +160,19 @@ module mws_issue_checker
   assert property (issue_to_coll && issue_entry.iclass == CLASS_LOAD |-> tag_avail)
   else $error("issue %0d: load issued without a tag", SCHED);
 
+  a_tag_reserved :
+  assert property (issue_to_coll && issue_entry.iclass == CLASS_LOAD && tag_held |->
+                   (pick & tag_holder) != '0)
+  else $error("issue %0d: load took a tag reserved for another warp", SCHED);
+
+  a_tag_holder_onehot :
+  assert property ($onehot0(tag_holder))
+  else $error("issue %0d: tag reserved for more than one warp", SCHED);
+
   // One follower of an SFU or LSU instruction at a time
   a_follower_alone :
-  assert property (issue_to_coll && (pick & warp_long) != '0 |-> (follower_q & ~coll_free) == '0)
+  assert property (issue_to_coll && (pick & warp_long) != '0 |->
+                   ((follow_sfu_q | follow_lsu_q) & ~coll_free) == '0)
   else $error("issue %0d: second follower of an SFU or LSU instruction", SCHED);
 
   // ---------------------------------------------------------------------------
@@ -164,28 +188,35 @@ module mws_issue_checker
   else $error("issue %0d: warp %0d issued right after exit, barrier or fault", SCHED, issue_warp);
 
   // ---------------------------------------------------------------------------
-  // Ready warps issue within the bound
+  // Issue bound
   // ---------------------------------------------------------------------------
-  logic [LOCAL_WARPS-1:0][AGE_W-1:0] ready_age;
+  // The window counts the cycles a warp stays dependency-ready and unselected.
+  // The scheduler cannot see the pipes, so a missing collector, quota place or
+  // tag stands for a saturated pipe and restarts the window. A wait behind the
+  // follower rule restarts it too, as the bound exempts it.
+  logic [LOCAL_WARPS-1:0]            behind_wait;
+  logic [LOCAL_WARPS-1:0]            exempt;
+  logic [LOCAL_WARPS-1:0][AGE_W-1:0] bound_age;
+
+  assign behind_wait = live & dep_ready & coll_bound & follow_wait;
+  assign exempt      = {LOCAL_WARPS{!issue_en}} | short_res | tag_out | behind_wait;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ready_age <= '0;
+      bound_age <= '0;
     end else begin
       for (int i = 0; i < LOCAL_WARPS; i++) begin
-        if (ready[i] && !pick[i] && ready_age[i] < AGE_W'(READY_BOUND)) begin
-          ready_age[i] <= ready_age[i] + 1'b1;
-        end else if (!ready[i] || pick[i]) begin
-          ready_age[i] <= '0;
-        end
+        if (pick[i] || !dep_ready_any[i] || exempt[i]) bound_age[i] <= '0;
+        else if (bound_age[i] < AGE_W'(READY_BOUND)) bound_age[i] <= bound_age[i] + 1'b1;
       end
     end
   end
 
   for (genvar i = 0; i < LOCAL_WARPS; i++) begin : g_bound
-    a_ready_bound :
-    assert property (ready[i] |-> pick[i] || ready_age[i] < AGE_W'(READY_BOUND - 1))
-    else $error("issue %0d: local warp %0d ready for %0d cycles", SCHED, i, READY_BOUND);
+    a_issue_bound :
+    assert property (dep_ready_any[i] && !exempt[i] && bound_age[i] == AGE_W'(READY_BOUND) |->
+                     pick[i])
+    else $error("issue %0d: local warp %0d waited %0d cycles", SCHED, i, READY_BOUND);
   end
 
 endmodule

@@ -13,12 +13,12 @@ module mws_issue
     input logic rst_n,
     input logic issue_en,
 
-    mws_head_if.sink  head,
-    mws_sb_if.sink    sb,
-    mws_pred_if.sink  pred,
-    mws_warp_if.sink  warps,
-    mws_pool_if.sink  pool,
-    mws_coll_if.sink  coll,
+    mws_head_if.sink   head,
+    mws_sb_if.sink     sb,
+    mws_pred_if.sink   pred,
+    mws_warp_if.sink   warps,
+    mws_pool_if.sink   pool,
+    mws_coll_if.sink   coll,
     mws_ldtag_if.issue ldtag,
     mws_issue_if.issue issue,
 
@@ -27,6 +27,63 @@ module mws_issue
 );
 
   localparam int unsigned LOCAL_WARPS = NUM_WARPS / NUM_SCHED;
+
+  // ---------------------------------------------------------------------------
+  // Load tag offers and the block-wide tag reservation
+  // ---------------------------------------------------------------------------
+  // One tag reservation serves the whole block. It stays with its warp while
+  // that warp is its scheduler's longest-waiting starving warp and not yet
+  // ready, and otherwise passes to a claimant, the favoured scheduler first.
+  logic [NUM_SCHED-1:0][LOCAL_WARPS-1:0] tag_res_q;
+  logic [NUM_SCHED-1:0][LOCAL_WARPS-1:0] tag_res_d;
+  logic                                  tag_held;
+  logic [NUM_SCHED-1:0]                  tag_keep;
+  logic [NUM_SCHED-1:0]                  tag_claim;
+  logic [NUM_SCHED-1:0][LOCAL_WARPS-1:0] tag_claimant;
+  logic [NUM_SCHED-1:0]                  tag_avail;
+  logic [NUM_SCHED-1:0][ LOAD_TAG_W-1:0] tag_offer;
+
+  assign tag_held = |tag_res_q;
+
+  if (NUM_SCHED == 2) begin : g_tag_pair
+
+    // Scheduler 0 is favoured unless scheduler 1 holds the reservation. The
+    // other scheduler is only offered a tag when two are free, so a holder
+    // that is not favoured would never reach a lone free tag.
+    logic favoured;
+
+    assign favoured     = |tag_res_q[1];
+
+    assign tag_avail[0] = favoured ? ldtag.avail[1] : ldtag.avail[0];
+    assign tag_offer[0] = favoured ? ldtag.tag[1] : ldtag.tag[0];
+    assign tag_avail[1] = favoured ? ldtag.avail[0] : ldtag.avail[1];
+    assign tag_offer[1] = favoured ? ldtag.tag[0] : ldtag.tag[1];
+
+    always_comb begin
+      tag_res_d = tag_res_q;
+      if (tag_keep == '0) begin
+        tag_res_d = '0;
+        if (tag_claim[favoured]) tag_res_d[favoured] = tag_claimant[favoured];
+        else if (tag_claim[!favoured]) tag_res_d[!favoured] = tag_claimant[!favoured];
+      end
+    end
+
+  end else begin : g_tag_single
+
+    assign tag_avail = ldtag.avail;
+    assign tag_offer = ldtag.tag;
+
+    always_comb begin
+      tag_res_d = tag_res_q;
+      if (tag_keep == '0) tag_res_d = tag_claim[0] ? tag_claimant : '0;
+    end
+
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) tag_res_q <= '0;
+    else tag_res_q <= tag_res_d;
+  end
 
   for (genvar s = 0; s < NUM_SCHED; s++) begin : g_sched
 
@@ -117,8 +174,10 @@ module mws_issue
         .coll_lsu        (coll.holds_lsu[s*COLL_PER_SCHED+:COLL_PER_SCHED]),
         .coll_conflict   (coll.conflict[s*COLL_PER_SCHED+:COLL_PER_SCHED]),
         .warp_long       (warp_long),
-        .tag_avail       (ldtag.avail[s]),
-        .tag             (ldtag.tag[s]),
+        .tag_avail       (tag_avail[s]),
+        .tag             (tag_offer[s]),
+        .tag_held        (tag_held),
+        .tag_holder      (tag_res_q[s]),
         .issue_valid     (issue.valid[s]),
         .issue_warp      (issue.warp[s]),
         .issue_entry     (issue_entry),
@@ -135,6 +194,9 @@ module mws_issue
         .issue_chain     (issue.chain[s]),
         .issue_chain_tag (issue.chain_tag[s]),
         .issue_stall     (issue_stall),
+        .tag_keep        (tag_keep[s]),
+        .tag_claim       (tag_claim[s]),
+        .tag_claimant    (tag_claimant[s]),
         .ready           (sched_ready),
         .dep_ready_any   (sched_dep_ready)
     );

@@ -44,6 +44,8 @@ module mws_issue_sched
     input logic [   LOCAL_WARPS-1:0] warp_long,
     input logic                      tag_avail,
     input logic [    LOAD_TAG_W-1:0] tag,
+    input logic                      tag_held,
+    input logic [   LOCAL_WARPS-1:0] tag_holder,
 
     // Issue
     output logic                                   issue_valid,
@@ -62,6 +64,11 @@ module mws_issue_sched
     output logic                                   issue_chain,
     output logic   [ ALU_TAG_W-1:0]                issue_chain_tag,
     output stall_e                                 issue_stall,
+
+    // Load tag reservation claim
+    output logic                   tag_keep,
+    output logic                   tag_claim,
+    output logic [LOCAL_WARPS-1:0] tag_claimant,
 
     // Status
     output logic [LOCAL_WARPS-1:0] ready,
@@ -82,7 +89,6 @@ module mws_issue_sched
     logic coll;
     logic sfu;
     logic lsu;
-    logic tag;
   } reserve_t;
 
   // ---------------------------------------------------------------------------
@@ -93,7 +99,9 @@ module mws_issue_sched
   logic     [   LOCAL_WARPS-1:0][WAIT_W-1:0] wait_q;
   reserve_t                                  reserve_q;
   logic     [   LOCAL_WARPS-1:0]             reserve_warp_q;
-  logic     [COLL_PER_SCHED-1:0]             follower_q;
+  logic     [   LOCAL_WARPS-1:0]             long_sfu_q;
+  logic     [COLL_PER_SCHED-1:0]             follow_sfu_q;
+  logic     [COLL_PER_SCHED-1:0]             follow_lsu_q;
 
   // ---------------------------------------------------------------------------
   // Shared resources
@@ -101,6 +109,8 @@ module mws_issue_sched
   logic                                      coll_any;
   logic     [        COLL_W-1:0]             coll_pick;
   logic     [COLL_PER_SCHED-1:0]             coll_onehot;
+  logic     [COLL_PER_SCHED-1:0]             sfu_place;
+  logic     [COLL_PER_SCHED-1:0]             lsu_place;
   logic     [       COUNT_W-1:0]             sfu_count;
   logic     [       COUNT_W-1:0]             lsu_count;
   logic                                      sfu_full;
@@ -119,33 +129,41 @@ module mws_issue_sched
     end
   end
 
+  // A held follower takes a quota place of the pipe its older instruction waits for
+  assign sfu_place = coll_sfu | (follow_sfu_q & ~coll_free);
+  assign lsu_place = coll_lsu | (follow_lsu_q & ~coll_free);
+
   always_comb begin
     sfu_count = '0;
     lsu_count = '0;
     for (int k = 0; k < COLL_PER_SCHED; k++) begin
-      sfu_count = sfu_count + COUNT_W'(coll_sfu[k]);
-      lsu_count = lsu_count + COUNT_W'(coll_lsu[k]);
+      sfu_count = sfu_count + COUNT_W'(sfu_place[k]);
+      lsu_count = lsu_count + COUNT_W'(lsu_place[k]);
     end
     sfu_full = sfu_count >= COUNT_W'(COLL_SFU_QUOTA);
     lsu_full = lsu_count >= COUNT_W'(COLL_LSU_QUOTA);
   end
 
-  assign follower_held = |(follower_q & ~coll_free);
+  assign follower_held = |((follow_sfu_q | follow_lsu_q) & ~coll_free);
 
   // ---------------------------------------------------------------------------
   // Head classification
   // ---------------------------------------------------------------------------
-  logic [LOCAL_WARPS-1:0] is_fault;
-  logic [LOCAL_WARPS-1:0] is_ctrl;
-  logic [LOCAL_WARPS-1:0] guard_zero;
-  logic [LOCAL_WARPS-1:0] guard_only;
-  logic [LOCAL_WARPS-1:0] coll_bound;
-  logic [LOCAL_WARPS-1:0] needs_sfu;
-  logic [LOCAL_WARPS-1:0] needs_lsu;
-  logic [LOCAL_WARPS-1:0] needs_tag;
-  logic [LOCAL_WARPS-1:0] ends_warp;
-  fault_e [LOCAL_WARPS-1:0] fault_code;
-  logic [LOCAL_WARPS-1:0][NUM_LANES-1:0] out_mask;
+  logic   [LOCAL_WARPS-1:0]                is_fault;
+  logic   [LOCAL_WARPS-1:0]                is_ctrl;
+  logic   [LOCAL_WARPS-1:0]                guard_zero;
+  logic   [LOCAL_WARPS-1:0]                guard_only;
+  logic   [LOCAL_WARPS-1:0]                coll_bound;
+  logic   [LOCAL_WARPS-1:0]                needs_sfu;
+  logic   [LOCAL_WARPS-1:0]                needs_lsu;
+  logic   [LOCAL_WARPS-1:0]                needs_tag;
+  logic   [LOCAL_WARPS-1:0]                behind_sfu;
+  logic   [LOCAL_WARPS-1:0]                behind_lsu;
+  logic   [LOCAL_WARPS-1:0]                wants_sfu;
+  logic   [LOCAL_WARPS-1:0]                wants_lsu;
+  logic   [LOCAL_WARPS-1:0]                ends_warp;
+  fault_e [LOCAL_WARPS-1:0]                fault_code;
+  logic   [LOCAL_WARPS-1:0][NUM_LANES-1:0] out_mask;
 
   always_comb begin
     for (int i = 0; i < LOCAL_WARPS; i++) begin
@@ -157,6 +175,13 @@ module mws_issue_sched
       needs_sfu[i]  = coll_bound[i] && head_entry[i].pipe == PIPE_SFU;
       needs_lsu[i]  = coll_bound[i] && head_entry[i].pipe == PIPE_LSU;
       needs_tag[i]  = coll_bound[i] && head_entry[i].iclass == CLASS_LOAD;
+
+      // A selectable warp has at most one SFU or LSU instruction in a
+      // collector, and it is the last one selected, so one bit names its pipe.
+      behind_sfu[i] = warp_long[i] && long_sfu_q[i];
+      behind_lsu[i] = warp_long[i] && !long_sfu_q[i];
+      wants_sfu[i]  = needs_sfu[i] || (coll_bound[i] && behind_sfu[i]);
+      wants_lsu[i]  = needs_lsu[i] || (coll_bound[i] && behind_lsu[i]);
 
       // NOP takes effect under any nonzero guard, other control needs all launch lanes
       if (is_fault[i]) begin
@@ -180,31 +205,44 @@ module mws_issue_sched
   // Readiness
   // ---------------------------------------------------------------------------
   logic [LOCAL_WARPS-1:0] live;
+  logic [LOCAL_WARPS-1:0] follow_wait;
   logic [LOCAL_WARPS-1:0] dep_ok;
+  logic [LOCAL_WARPS-1:0] lack_coll;
+  logic [LOCAL_WARPS-1:0] lack_sfu;
+  logic [LOCAL_WARPS-1:0] lack_lsu;
+  logic [LOCAL_WARPS-1:0] lack_tag;
   logic [LOCAL_WARPS-1:0] short_res;
+  logic [LOCAL_WARPS-1:0] tag_out;
   logic [LOCAL_WARPS-1:0] reserved_out;
 
   always_comb begin
     for (int i = 0; i < LOCAL_WARPS; i++) begin
       live[i] = active[i] && head_valid[i] && running[i] && !barrier[i] && !hold_q[i];
 
+      // Waiting behind an older SFU or LSU instruction counts as a dependency
+      follow_wait[i] = (warp_long[i] && follower_held) || (behind_sfu[i] && sfu_full) ||
+          (behind_lsu[i] && lsu_full);
+
       if (is_fault[i]) dep_ok[i] = 1'b1;
       else if (guard_only[i]) dep_ok[i] = guard_ready[i];
-      else dep_ok[i] = dep_ready[i] && !(warp_long[i] && follower_held);
+      else dep_ok[i] = dep_ready[i] && !follow_wait[i];
 
-      short_res[i] = coll_bound[i] && (!coll_any || (needs_sfu[i] && sfu_full) ||
-                                       (needs_lsu[i] && lsu_full) || (needs_tag[i] && !tag_avail));
+      lack_coll[i] = coll_bound[i] && !coll_any;
+      lack_sfu[i] = wants_sfu[i] && sfu_full;
+      lack_lsu[i] = wants_lsu[i] && lsu_full;
+      lack_tag[i] = needs_tag[i] && !tag_avail;
+      short_res[i] = lack_coll[i] || lack_sfu[i] || lack_lsu[i] || lack_tag[i];
 
-      reserved_out[i] = !reserve_warp_q[i] && ((reserve_q.coll && coll_bound[i]) ||
-                                               (reserve_q.sfu && needs_sfu[i]) ||
-                                               (reserve_q.lsu && needs_lsu[i]) ||
-                                               (reserve_q.tag && needs_tag[i]));
+      tag_out[i] = needs_tag[i] && tag_held && !tag_holder[i];
+      reserved_out[i] = tag_out[i] ||
+          (!reserve_warp_q[i] && ((reserve_q.coll && coll_bound[i]) ||
+                                  (reserve_q.sfu && wants_sfu[i]) ||
+                                  (reserve_q.lsu && wants_lsu[i])));
     end
   end
 
   assign dep_ready_any = live & dep_ok;
-  assign ready = issue_en ? (dep_ready_any & ~short_res & ~reserved_out) : '0;
-
+  assign ready         = issue_en ? (dep_ready_any & ~short_res & ~reserved_out) : '0;
   // ---------------------------------------------------------------------------
   // Priority relations
   // ---------------------------------------------------------------------------
@@ -312,9 +350,8 @@ module mws_issue_sched
 
   always_comb begin
     for (int i = 0; i < LOCAL_WARPS; i++) begin
-      bank_wait[i] = dep_ready_any[i] && coll_bound[i] && !coll_any &&
-          !(needs_sfu[i] && sfu_full) && !(needs_lsu[i] && lsu_full) &&
-          !(needs_tag[i] && !tag_avail);
+      bank_wait[i] = dep_ready_any[i] && lack_coll[i] && !lack_sfu[i] && !lack_lsu[i] &&
+          !lack_tag[i];
       coll_wait[i] = dep_ready_any[i] && coll_bound[i] && (short_res[i] || reserved_out[i]);
       short_wait[i] = live[i] && !dep_ok[i] && (guard_only[i] || !long_wait[i] || dep_ready[i]);
       long_wait_any[i] = (live[i] && coll_bound[i] && !dep_ready[i] && long_wait[i]) ||
@@ -337,20 +374,20 @@ module mws_issue_sched
   end
 
   // ---------------------------------------------------------------------------
-  // Reservation for the longest-waiting starving warp
+  // Reservations for the longest-waiting starving warp
   // ---------------------------------------------------------------------------
-  // The reservation is registered and applies from the next cycle. In the
-  // cycle it is found, the missing resource is absent for every warp anyway.
+  // Reservations are registered and apply from the next cycle. A collector is
+  // reserved only when it is the one thing the warp lacks, because a collector
+  // kept for a warp that still waits for a tag or a quota place idles the pipes.
   reserve_t                   reserve_d;
-  logic     [LOCAL_WARPS-1:0] top_short;
+  logic     [LOCAL_WARPS-1:0] top_waiting;
 
-  assign top_short = top & short_res;
+  assign top_waiting = top & ~ready;
 
   always_comb begin
-    reserve_d.coll = |top_short && !coll_any;
-    reserve_d.sfu  = |(top_short & needs_sfu) && sfu_full;
-    reserve_d.lsu  = |(top_short & needs_lsu) && lsu_full;
-    reserve_d.tag  = |(top_short & needs_tag) && !tag_avail;
+    reserve_d.coll = |(top & lack_coll & ~lack_sfu & ~lack_lsu & ~lack_tag & ~tag_out);
+    reserve_d.sfu  = |(top & lack_sfu);
+    reserve_d.lsu  = |(top & lack_lsu);
   end
 
   always_ff @(posedge clk) begin
@@ -359,22 +396,43 @@ module mws_issue_sched
       reserve_warp_q <= '0;
     end else begin
       reserve_q      <= reserve_d;
-      reserve_warp_q <= top_short;
+      reserve_warp_q <= (reserve_d != '0) ? top : '0;
     end
   end
+
+  // The tag reservation is kept block-wide by the issue stage. It stays with
+  // the top warp until it is ready, because the other scheduler would take a
+  // tag freed while this warp still lacks something else.
+  assign tag_keep     = |(top_waiting & needs_tag & tag_holder);
+  assign tag_claim    = |(top_waiting & (lack_tag | tag_out));
+  assign tag_claimant = top_waiting;
 
   // ---------------------------------------------------------------------------
   // Followers of SFU and LSU instructions
   // ---------------------------------------------------------------------------
   // A follower is an instruction selected while an older SFU or LSU instruction
-  // of its warp was still in a collector. Only one may be held at a time, so a
-  // stalled SFU or LSU ties up at most one collector beyond its quota.
+  // of its warp was still in a collector. Only one may be held at a time, and
+  // it counts against the quota of that older instruction's pipe.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      follower_q <= '0;
+      follow_sfu_q <= '0;
+      follow_lsu_q <= '0;
     end else begin
       for (int k = 0; k < COLL_PER_SCHED; k++) begin
-        if (issue_to_coll && coll_onehot[k]) follower_q[k] <= |(pick & warp_long);
+        if (issue_to_coll && coll_onehot[k]) begin
+          follow_sfu_q[k] <= |(pick & behind_sfu);
+          follow_lsu_q[k] <= |(pick & behind_lsu);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      long_sfu_q <= '0;
+    end else begin
+      for (int i = 0; i < LOCAL_WARPS; i++) begin
+        if (pick[i] && (needs_sfu[i] || needs_lsu[i])) long_sfu_q[i] <= needs_sfu[i];
       end
     end
   end

@@ -21,9 +21,9 @@ module tb_mws_issue
   // ---------------------------------------------------------------------------
   // Clock, reset and interfaces
   // ---------------------------------------------------------------------------
-  logic clk;
-  logic rst_n;
-  logic issue_en;
+  logic                 clk;
+  logic                 rst_n;
+  logic                 issue_en;
   logic [NUM_WARPS-1:0] ready;
   logic [NUM_WARPS-1:0] dep_ready_any;
 
@@ -68,10 +68,10 @@ module tb_mws_issue
   // ---------------------------------------------------------------------------
   // Stimulus state
   // ---------------------------------------------------------------------------
-  int   rank        [NUM_WARPS];
+  int   rank         [NUM_WARPS];
   int   next_rank;
-  int   relaunch_in [NUM_WARPS];
-  int   release_in  [NUM_WARPS];
+  int   relaunch_in  [NUM_WARPS];
+  int   release_in   [NUM_WARPS];
 
   // Knobs of the current phase, in percent
   int   pct_free;
@@ -81,28 +81,34 @@ module tb_mws_issue
   int   pct_pool;
 
   // Issue of the previous cycle as the reference saw it
-  bit   last_valid  [NUM_SCHED];
-  int   last_warp   [NUM_SCHED];
-  dec_t last_entry  [NUM_SCHED];
-  bit   last_ends   [NUM_SCHED];
-  int   last_outcome[NUM_SCHED];
+  bit   last_valid   [NUM_SCHED];
+  int   last_warp    [NUM_SCHED];
+  dec_t last_entry   [NUM_SCHED];
+  bit   last_ends    [NUM_SCHED];
+  int   last_outcome [NUM_SCHED];
 
   // ---------------------------------------------------------------------------
   // Reference state
   // ---------------------------------------------------------------------------
-  int   ref_wait    [NUM_WARPS];
-  bit   ref_hold    [NUM_WARPS];
-  int   ref_greedy  [NUM_SCHED];
-  bit   ref_res     [NUM_SCHED] [4];
-  int   ref_res_warp[NUM_SCHED];
-  bit   ref_follow  [NUM_SCHED] [COLL_PER_SCHED];
+  int   ref_wait     [NUM_WARPS];
+  bit   ref_hold     [NUM_WARPS];
+  int   ref_greedy   [NUM_SCHED];
+  bit   ref_res      [NUM_SCHED] [             3];
+  int   ref_res_warp [NUM_SCHED];
+  bit   ref_fsfu     [NUM_SCHED] [COLL_PER_SCHED];
+  bit   ref_flsu     [NUM_SCHED] [COLL_PER_SCHED];
+  bit   ref_long_sfu [NUM_WARPS];
+  int   ref_tag_warp;
 
-  int   nxt_wait    [NUM_WARPS];
-  bit   nxt_hold    [NUM_WARPS];
-  int   nxt_greedy  [NUM_SCHED];
-  bit   nxt_res     [NUM_SCHED] [4];
-  int   nxt_res_warp[NUM_SCHED];
-  bit   nxt_follow  [NUM_SCHED] [COLL_PER_SCHED];
+  int   nxt_wait     [NUM_WARPS];
+  bit   nxt_hold     [NUM_WARPS];
+  int   nxt_greedy   [NUM_SCHED];
+  bit   nxt_res      [NUM_SCHED] [             3];
+  int   nxt_res_warp [NUM_SCHED];
+  bit   nxt_fsfu     [NUM_SCHED] [COLL_PER_SCHED];
+  bit   nxt_flsu     [NUM_SCHED] [COLL_PER_SCHED];
+  bit   nxt_long_sfu [NUM_WARPS];
+  int   nxt_tag_warp;
 
   localparam int RES_COLL = 0;
   localparam int RES_SFU = 1;
@@ -115,30 +121,35 @@ module tb_mws_issue
   localparam int OUT_FAULT = 3;
 
   // Expected values of one cycle
-  bit                     exp_ready    [NUM_WARPS];
-  bit                     exp_dep      [NUM_WARPS];
-  bit                     exp_valid    [NUM_SCHED];
-  int                     exp_warp     [NUM_SCHED];
-  int                     exp_outcome  [NUM_SCHED];
-  fault_e                 exp_code     [NUM_SCHED];
-  logic   [NUM_LANES-1:0] exp_mask     [NUM_SCHED];
-  int                     exp_coll     [NUM_SCHED];
-  stall_e                 exp_stall    [NUM_SCHED];
+  bit                     exp_ready      [NUM_WARPS];
+  bit                     exp_dep        [NUM_WARPS];
+  bit                     exp_valid      [NUM_SCHED];
+  int                     exp_warp       [NUM_SCHED];
+  int                     exp_outcome    [NUM_SCHED];
+  fault_e                 exp_code       [NUM_SCHED];
+  logic   [NUM_LANES-1:0] exp_mask       [NUM_SCHED];
+  int                     exp_coll       [NUM_SCHED];
+  stall_e                 exp_stall      [NUM_SCHED];
+  bit                     eff_avail      [NUM_SCHED];
+  int                     eff_tag        [NUM_SCHED];
+  int                     top_of         [NUM_SCHED];
 
   // ---------------------------------------------------------------------------
   // Coverage and results
   // ---------------------------------------------------------------------------
   int                     n_checks;
   int                     n_errors;
-  int                     n_outcome    [        4];
-  int                     n_stall      [        8];
+  int                     n_outcome      [        4];
+  int                     n_stall        [        8];
   int                     n_override;
   int                     n_greedy;
-  int                     n_res        [        4];
+  int                     n_res          [        4];
   int                     n_divergent;
   int                     n_hold_block;
   int                     n_follow;
   int                     n_held_out;
+  int                     n_follow_quota;
+  int                     n_tag_handover;
 
   function automatic int sched_of(int w);
     return (NUM_SCHED == 1) ? 0 : (w % NUM_SCHED);
@@ -368,23 +379,42 @@ module tb_mws_issue
     return -1;
   endfunction
 
-  function automatic int count_bits(int s, bit sfu);
+  // Quota places, counting a held follower against the pipe it waits behind
+  function automatic int count_places(int s, bit sfu);
     int n = 0;
     for (int k = 0; k < COLL_PER_SCHED; k++) begin
-      if (sfu ? coll.holds_sfu[s*COLL_PER_SCHED+k] : coll.holds_lsu[s*COLL_PER_SCHED+k]) n++;
+      automatic int c = s * COLL_PER_SCHED + k;
+      automatic bit busy = !coll.free[c];
+      if (sfu ? (coll.holds_sfu[c] || (busy && ref_fsfu[s][k])) :
+                (coll.holds_lsu[c] || (busy && ref_flsu[s][k])))
+        n++;
     end
     return n;
   endfunction
 
+  function automatic bit behind(int w, bit sfu);
+    return coll.warp_long[w] && (ref_long_sfu[w] == sfu);
+  endfunction
+
+  function automatic bit wants(int w, bit sfu);
+    dec_t e = head.entry[w];
+    return collector_bound(w) && (e.pipe == (sfu ? PIPE_SFU : PIPE_LSU) || behind(w, sfu));
+  endfunction
+
+  function automatic bit tag_blocked(int w);
+    return collector_bound(w) && head.entry[w].iclass == CLASS_LOAD && ref_tag_warp >= 0 &&
+        ref_tag_warp != w;
+  endfunction
+
   // Which structural resources the head lacks, as a RES_* bit set
   function automatic int lacking(int w);
-    dec_t e = head.entry[w];
-    int   s = sched_of(w);
-    int   need = 0;
+    int s = sched_of(w);
+    int need = 0;
+    if (!collector_bound(w)) return 0;
     if (lowest_free(s) < 0) need |= 1 << RES_COLL;
-    if (e.pipe == PIPE_SFU && count_bits(s, 1) >= COLL_SFU_QUOTA) need |= 1 << RES_SFU;
-    if (e.pipe == PIPE_LSU && count_bits(s, 0) >= COLL_LSU_QUOTA) need |= 1 << RES_LSU;
-    if (e.iclass == CLASS_LOAD && !ldtag.avail[s]) need |= 1 << RES_TAG;
+    if (wants(w, 1) && count_places(s, 1) >= COLL_SFU_QUOTA) need |= 1 << RES_SFU;
+    if (wants(w, 0) && count_places(s, 0) >= COLL_LSU_QUOTA) need |= 1 << RES_LSU;
+    if (head.entry[w].iclass == CLASS_LOAD && !eff_avail[s]) need |= 1 << RES_TAG;
     return need;
   endfunction
 
@@ -394,13 +424,13 @@ module tb_mws_issue
   endfunction
 
   function automatic bit uses_reserved(int w);
-    dec_t e = head.entry[w];
-    int   s = sched_of(w);
-    if (!collector_bound(w) || ref_res_warp[s] == w) return 1'b0;
+    int s = sched_of(w);
+    if (!collector_bound(w)) return 1'b0;
+    if (tag_blocked(w)) return 1'b1;
+    if (ref_res_warp[s] == w) return 1'b0;
     if (ref_res[s][RES_COLL]) return 1'b1;
-    if (ref_res[s][RES_SFU] && e.pipe == PIPE_SFU) return 1'b1;
-    if (ref_res[s][RES_LSU] && e.pipe == PIPE_LSU) return 1'b1;
-    if (ref_res[s][RES_TAG] && e.iclass == CLASS_LOAD) return 1'b1;
+    if (ref_res[s][RES_SFU] && wants(w, 1)) return 1'b1;
+    if (ref_res[s][RES_LSU] && wants(w, 0)) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -411,7 +441,7 @@ module tb_mws_issue
   // A busy collector of the scheduler holds a follower of an SFU or LSU instruction
   function automatic bit follower_held(int s);
     for (int k = 0; k < COLL_PER_SCHED; k++) begin
-      if (ref_follow[s][k] && !coll.free[s*COLL_PER_SCHED+k]) return 1'b1;
+      if ((ref_fsfu[s][k] || ref_flsu[s][k]) && !coll.free[s*COLL_PER_SCHED+k]) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -420,7 +450,17 @@ module tb_mws_issue
     dec_t e = head.entry[w];
     if (e.fault != FAULT_NONE) return 1'b1;
     if (e.iclass == CLASS_CTRL || pred.guard_mask[w] == '0) return sb.guard_ready[w];
-    return sb.dep_ready[w] && !(coll.warp_long[w] && follower_held(sched_of(w)));
+    return sb.dep_ready[w] && !(coll.warp_long[w] && follower_held(
+        sched_of(w)
+    )) && !(behind(
+        w, 1
+    ) && count_places(
+        sched_of(w), 1
+    ) >= COLL_SFU_QUOTA) && !(behind(
+        w, 0
+    ) && count_places(
+        sched_of(w), 0
+    ) >= COLL_LSU_QUOTA);
   endfunction
 
   // Longest wait first, then launch age
@@ -429,13 +469,26 @@ module tb_mws_issue
     return is_older(a, b);
   endfunction
 
+  // The favoured scheduler takes the offer of a lone free tag
+  task automatic offer_tags();
+    automatic int favoured = 0;
+    if (ref_tag_warp >= 0) favoured = sched_of(ref_tag_warp);
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      automatic int port = s ^ favoured;
+      eff_avail[s] = ldtag.avail[port];
+      eff_tag[s]   = int'(ldtag.tag[port]);
+    end
+  endtask
+
   task automatic reference();
+    offer_tags();
     for (int w = 0; w < NUM_WARPS; w++) begin
       exp_dep[w] = unblocked(w) && deps_met(w);
       exp_ready[w] = issue_en && exp_dep[w] && !(collector_bound(w) && lacking(w) != 0) &&
           !uses_reserved(w);
       nxt_wait[w] = ref_wait[w];
       nxt_hold[w] = 1'b0;
+      nxt_long_sfu[w] = ref_long_sfu[w];
     end
 
     for (int s = 0; s < NUM_SCHED; s++) begin
@@ -467,14 +520,19 @@ module tb_mws_issue
         pick = oldest;
       end
 
+      top_of[s] = (top >= 0 && !exp_ready[top]) ? top : -1;
+
       // Outcome
-      for (int k = 0; k < COLL_PER_SCHED; k++) nxt_follow[s][k] = ref_follow[s][k];
+      for (int k = 0; k < COLL_PER_SCHED; k++) begin
+        nxt_fsfu[s][k] = ref_fsfu[s][k];
+        nxt_flsu[s][k] = ref_flsu[s][k];
+      end
       exp_valid[s] = pick >= 0;
       exp_warp[s]  = pick;
       exp_code[s]  = FAULT_NONE;
       exp_coll[s]  = lowest_free(s);
       if (pick >= 0) begin
-        automatic dec_t e = head.entry[pick];
+        automatic dec_t                 e = head.entry[pick];
         automatic logic [NUM_LANES-1:0] g = pred.guard_mask[pick];
         automatic logic [NUM_LANES-1:0] l = pred.launch_mask[pick];
         exp_mask[s] = g;
@@ -495,7 +553,9 @@ module tb_mws_issue
         end else begin
           exp_outcome[s] = OUT_COLL;
           if (coll.warp_long[pick]) n_follow++;
-          nxt_follow[s][exp_coll[s]-s*COLL_PER_SCHED] = coll.warp_long[pick];
+          nxt_fsfu[s][exp_coll[s]-s*COLL_PER_SCHED] = behind(pick, 1);
+          nxt_flsu[s][exp_coll[s]-s*COLL_PER_SCHED] = behind(pick, 0);
+          if (e.pipe == PIPE_SFU || e.pipe == PIPE_LSU) nxt_long_sfu[pick] = e.pipe == PIPE_SFU;
         end
         nxt_hold[pick] = exp_outcome[s] == OUT_FAULT ||
             (exp_outcome[s] == OUT_TAKEN && (e.ctrl == CTRL_EXIT || e.ctrl == CTRL_BAR));
@@ -540,13 +600,18 @@ module tb_mws_issue
         else exp_stall[s] = STALL_NO_WARP;
       end
 
-      // Reservation for the longest-waiting starving warp
-      for (int r = 0; r < 4; r++) nxt_res[s][r] = 1'b0;
+      // Reservations for the longest-waiting starving warp. A collector only
+      // when nothing else is missing, quota places whenever they are missing.
+      for (int r = 0; r < 3; r++) nxt_res[s][r] = 1'b0;
       nxt_res_warp[s] = -1;
-      if (top >= 0 && collector_bound(top) && lacking(top) != 0) begin
+      if (top >= 0 && collector_bound(top)) begin
         automatic int need = lacking(top);
-        for (int r = 0; r < 4; r++) nxt_res[s][r] = need[r];
-        nxt_res_warp[s] = top;
+        if (tag_blocked(top)) need |= 1 << RES_TAG;
+        nxt_res[s][RES_COLL] = need == (1 << RES_COLL);
+        nxt_res[s][RES_SFU]  = need[RES_SFU];
+        nxt_res[s][RES_LSU]  = need[RES_LSU];
+        if (nxt_res[s][RES_COLL] || nxt_res[s][RES_SFU] || nxt_res[s][RES_LSU])
+          nxt_res_warp[s] = top;
       end
 
       // Greedy and wait counters
@@ -557,31 +622,66 @@ module tb_mws_issue
         else if (exp_dep[w] && ref_wait[w] < WAIT_LIMIT) nxt_wait[w] = ref_wait[w] + 1;
       end
     end
+
+    // Block-wide tag reservation, kept while its warp is the waiting top warp
+    nxt_tag_warp = ref_tag_warp;
+    if (!(ref_tag_warp >= 0 && top_of[sched_of(
+            ref_tag_warp
+        )] == ref_tag_warp && collector_bound(
+            ref_tag_warp
+        ) && head.entry[ref_tag_warp].iclass == CLASS_LOAD)) begin
+      automatic int first = (ref_tag_warp >= 0) ? sched_of(ref_tag_warp) : 0;
+      nxt_tag_warp = -1;
+      for (int k = NUM_SCHED - 1; k >= 0; k--) begin
+        automatic int s = k ^ first;
+        automatic int t = top_of[s];
+        if (t >= 0 && collector_bound(
+                t
+            ) && head.entry[t].iclass == CLASS_LOAD && ((lacking(
+                t
+            ) & (1 << RES_TAG)) != 0 || tag_blocked(
+                t
+            )))
+          nxt_tag_warp = t;
+      end
+      if (ref_tag_warp >= 0 && nxt_tag_warp >= 0) n_tag_handover++;
+    end
   endtask
 
   task automatic reset_reference();
     for (int w = 0; w < NUM_WARPS; w++) begin
-      ref_wait[w] = 0;
-      ref_hold[w] = 1'b0;
+      ref_wait[w]     = 0;
+      ref_hold[w]     = 1'b0;
+      ref_long_sfu[w] = 1'b0;
     end
     for (int s = 0; s < NUM_SCHED; s++) begin
       ref_greedy[s]   = -1;
       ref_res_warp[s] = -1;
-      for (int r = 0; r < 4; r++) ref_res[s][r] = 1'b0;
-      for (int k = 0; k < COLL_PER_SCHED; k++) ref_follow[s][k] = 1'b0;
+      for (int r = 0; r < 3; r++) ref_res[s][r] = 1'b0;
+      for (int k = 0; k < COLL_PER_SCHED; k++) begin
+        ref_fsfu[s][k] = 1'b0;
+        ref_flsu[s][k] = 1'b0;
+      end
     end
+    ref_tag_warp = -1;
   endtask
 
   task automatic commit_reference();
     for (int w = 0; w < NUM_WARPS; w++) begin
-      ref_wait[w] = nxt_wait[w];
-      ref_hold[w] = nxt_hold[w];
+      ref_wait[w]     = nxt_wait[w];
+      ref_hold[w]     = nxt_hold[w];
+      ref_long_sfu[w] = nxt_long_sfu[w];
     end
+    if (nxt_tag_warp >= 0) n_res[RES_TAG]++;
+    ref_tag_warp = nxt_tag_warp;
     for (int s = 0; s < NUM_SCHED; s++) begin
       ref_greedy[s]   = nxt_greedy[s];
       ref_res_warp[s] = nxt_res_warp[s];
-      for (int k = 0; k < COLL_PER_SCHED; k++) ref_follow[s][k] = nxt_follow[s][k];
-      for (int r = 0; r < 4; r++) begin
+      for (int k = 0; k < COLL_PER_SCHED; k++) begin
+        ref_fsfu[s][k] = nxt_fsfu[s][k];
+        ref_flsu[s][k] = nxt_flsu[s][k];
+      end
+      for (int r = 0; r < 3; r++) begin
         ref_res[s][r] = nxt_res[s][r];
         if (nxt_res[s][r]) n_res[r]++;
       end
@@ -597,8 +697,10 @@ module tb_mws_issue
     end
     for (int w = 0; w < NUM_WARPS; w++) begin
       if (ref_hold[w] && pool.active[w] && head.valid[w]) n_hold_block++;
-      if (coll.warp_long[w] && follower_held(sched_of(w)) && sb.dep_ready[w] && unblocked(w))
-        n_held_out++;
+      if (coll.warp_long[w] && sb.dep_ready[w] && unblocked(w) && collector_bound(w)) begin
+        if (follower_held(sched_of(w))) n_held_out++;
+        else if (!deps_met(w)) n_follow_quota++;
+      end
     end
   endtask
 
@@ -661,7 +763,7 @@ module tb_mws_issue
           fail(cycle, $sformatf("forwarding of warp %0d", w));
         if (issue.chain[s] !== sb.chain[w] || (sb.chain[w] && issue.chain_tag[s] !== sb.chain_tag[w]))
           fail(cycle, $sformatf("chain of warp %0d", w));
-        if (head.entry[w].iclass == CLASS_LOAD && issue.load_tag[s] !== ldtag.tag[s])
+        if (head.entry[w].iclass == CLASS_LOAD && int'(issue.load_tag[s]) != eff_tag[s])
           fail(cycle, $sformatf("load tag of warp %0d", w));
       end else if (issue.chain[s] !== 1'b0) begin
         fail(cycle, $sformatf("chain opened by a non-collector outcome on %0d", s));
@@ -711,7 +813,8 @@ module tb_mws_issue
     for (int k = 0; k < 8; k++) if (n_stall[k] == 0) n_missing++;
     for (int k = 0; k < 4; k++) if (n_res[k] == 0) n_missing++;
     if (n_override == 0 || n_greedy == 0 || n_divergent == 0 || n_hold_block == 0) n_missing++;
-    if (n_follow == 0 || n_held_out == 0) n_missing++;
+    if (n_follow == 0 || n_held_out == 0 || n_follow_quota == 0) n_missing++;
+    if (NUM_SCHED == 2 && n_tag_handover == 0) n_missing++;
 
     $display("outcomes coll %0d elided %0d taken %0d fault %0d (divergent %0d)", n_outcome[0],
              n_outcome[1], n_outcome[2], n_outcome[3], n_divergent);
@@ -721,8 +824,9 @@ module tb_mws_issue
         n_stall[7]);
     $display("override %0d greedy %0d hold %0d reserve coll %0d sfu %0d lsu %0d tag %0d",
              n_override, n_greedy, n_hold_block, n_res[0], n_res[1], n_res[2], n_res[3]);
-    $display("followers of SFU or LSU %0d, blocked by a held follower %0d", n_follow,
-             n_held_out);
+    $display("followers of SFU or LSU %0d, blocked by a held follower %0d, short of a place %0d",
+             n_follow, n_held_out, n_follow_quota);
+    $display("tag reservation handed over %0d", n_tag_handover);
     if (n_missing != 0) begin
       $display("%0d coverage goals not reached", n_missing);
       n_errors++;
