@@ -23,13 +23,15 @@ module mws_pool_checker
     input logic [NUM_WARPS-1:0]                demote,
     input logic [NUM_WARPS-1:0]                candidate,
     input logic [NUM_WARPS-1:0]                promote,
-    input logic [NUM_WARPS-1:0]                class_aged,
-    input logic [NUM_WARPS-1:0]                class_wake,
     input logic                                launch_direct,
     input logic [NUM_WARPS-1:0]                launch_onehot
 );
 
   localparam int unsigned COUNT_W = $clog2(NUM_WARPS + 1);
+  localparam int unsigned WAKE_CYCLES = 4;
+  localparam int unsigned TIME_W = 32;
+
+  typedef logic [TIME_W-1:0] time_t;
 
   function automatic logic [NUM_WARPS-1:0] owned_warps();
     logic [NUM_WARPS-1:0] owned;
@@ -42,25 +44,58 @@ module mws_pool_checker
   localparam logic [NUM_WARPS-1:0] OWNED = owned_warps();
 
   // ---------------------------------------------------------------------------
-  // Auxiliary flags
+  // Reference order
   // ---------------------------------------------------------------------------
-  logic [  COUNT_W-1:0]      active_count;
-  logic [  COUNT_W-1:0]      promote_count;
-  logic [  COUNT_W-1:0]      candidate_count;
-  logic                      order_violation;
-  logic                      age_conflict;
-  logic                      foreign_warp;
-  logic                      bad_promotion;
-  logic                      launch_owned;
-  logic                      direct_due;
-  logic [NUM_WARPS-1:0][1:0] rank;
+  // Cycles as a candidate and the wake flag are kept here without saturation,
+  // apart from the design's own counters and pair bits.
+  time_t [NUM_WARPS-1:0] waited;
+  logic  [NUM_WARPS-1:0] woken;
 
-  // Promotion classes in order: aged, wake, the rest
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_WARPS; i++) begin
-      rank[i] = class_aged[i] ? 2'd0 : class_wake[i] ? 2'd1 : 2'd2;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waited <= '0;
+      woken  <= '0;
+    end else begin
+      for (int unsigned w = 0; w < NUM_WARPS; w++) begin
+        if (candidate[w] && !promote[w] && waited[w] != '1) waited[w] <= waited[w] + 1'b1;
+        else if (!candidate[w] || promote[w]) waited[w] <= '0;
+      end
+      woken <= (woken | (OWNED & head_valid & long_wait)) & ~promote & ~launch_onehot;
     end
   end
+
+  // Classes in order: fresh wake, aged, wake, the rest
+  function automatic logic [1:0] class_of(input int unsigned w);
+    if (woken[w] && waited[w] < time_t'(WAKE_CYCLES)) return 2'd0;
+    if (waited[w] >= time_t'(PROMOTE_AGE_LIMIT)) return 2'd1;
+    if (woken[w]) return 2'd2;
+    return 2'd3;
+  endfunction
+
+  function automatic logic ranks_ahead(input int unsigned j, input int unsigned i);
+    logic [1:0] class_j;
+    logic [1:0] class_i;
+    class_j = class_of(j);
+    class_i = class_of(i);
+    if (class_j != class_i) return class_j < class_i;
+    if (class_j <= 2'd1 && waited[j] != waited[i]) return waited[j] > waited[i];
+    return older[j][i];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Auxiliary flags
+  // ---------------------------------------------------------------------------
+  logic [COUNT_W-1:0] active_count;
+  logic [COUNT_W-1:0] promote_count;
+  logic [COUNT_W-1:0] candidate_count;
+  logic               order_violation;
+  logic               age_conflict;
+  logic               foreign_warp;
+  logic               bad_promotion;
+  logic               launch_owned;
+  logic               direct_due;
+  logic               wake_over_aged;
+  logic               aged_by_wait;
 
   always_comb begin
     active_count    = '0;
@@ -71,6 +106,8 @@ module mws_pool_checker
     foreign_warp    = 1'b0;
     bad_promotion   = 1'b0;
     launch_owned    = 1'b0;
+    wake_over_aged  = 1'b0;
+    aged_by_wait    = 1'b0;
     for (int unsigned i = 0; i < NUM_WARPS; i++) begin
       active_count    = active_count + COUNT_W'(active[i]);
       promote_count   = promote_count + COUNT_W'(promote[i]);
@@ -86,8 +123,10 @@ module mws_pool_checker
           age_conflict = 1'b1;
         end
         if (promote[i] && candidate[j] && !promote[j]) begin
-          if ((rank[j] < rank[i]) || ((rank[j] == rank[i]) && older[j][i])) begin
-            order_violation = 1'b1;
+          if (ranks_ahead(j, i)) order_violation = 1'b1;
+          if (class_of(j) == 2'd1) begin
+            if (class_of(i) == 2'd0) wake_over_aged = 1'b1;
+            if (class_of(i) == 2'd1 && older[j][i]) aged_by_wait = 1'b1;
           end
         end
       end
@@ -117,12 +156,12 @@ module mws_pool_checker
       gone_prev     <= '0;
       direct_prev   <= 1'b0;
     end else begin
-      valid_prev <= 1'b1;
-      active_prev <= active;
+      valid_prev    <= 1'b1;
+      active_prev   <= active;
       entering_prev <= promote | (launch_direct ? launch_onehot : '0);
-      demote_prev <= demote;
-      gone_prev <= active & (halted | ~running);
-      direct_prev <= direct_due;
+      demote_prev   <= demote;
+      gone_prev     <= active & (halted | ~running);
+      direct_prev   <= direct_due;
     end
   end
 
@@ -189,6 +228,12 @@ module mws_pool_checker
   a_launch_direct :
   assert property (valid_prev && direct_prev |-> active[launch_warp_prev])
   else $error("launched warp missed a free slot");
+
+  c_wake_over_aged :
+  cover property (wake_over_aged);
+
+  c_aged_by_wait :
+  cover property (aged_by_wait);
 
   a_outputs_known :
   assert property (!$isunknown({active, demote, candidate}))

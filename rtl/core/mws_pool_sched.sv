@@ -25,6 +25,8 @@ module mws_pool_sched
 );
 
   localparam int unsigned WAIT_W = $clog2(PROMOTE_AGE_LIMIT) + 1;
+  localparam int unsigned WAKE_CYCLES = 4;
+  localparam int unsigned WAKE_W = $clog2(WAKE_CYCLES);
   localparam int unsigned COUNT_W = $clog2(NUM_WARPS + 1);
 
   function automatic logic [NUM_WARPS-1:0] owned_warps();
@@ -36,6 +38,14 @@ module mws_pool_sched
   endfunction
 
   localparam logic [NUM_WARPS-1:0] OWNED = owned_warps();
+
+  // Promotion classes, highest first
+  typedef enum logic [1:0] {
+    RANK_FRESH_WAKE = 2'd0,
+    RANK_AGED       = 2'd1,
+    RANK_WAKE       = 2'd2,
+    RANK_OTHER      = 2'd3
+  } rank_e;
 
   // Saturating population count of a warp vector as a balanced tree
   typedef struct packed {
@@ -63,16 +73,17 @@ module mws_pool_sched
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  logic [NUM_WARPS-1:0]             active_q;
-  logic [NUM_WARPS-1:0]             wake_q;
-  logic [NUM_WARPS-1:0][WAIT_W-1:0] wait_q;
+  logic [NUM_WARPS-1:0]                active_q;
+  logic [NUM_WARPS-1:0]                wake_q;
+  logic [NUM_WARPS-1:0][   WAIT_W-1:0] wait_q;
+  logic [NUM_WARPS-1:0][NUM_WARPS-1:0] waited_longer;
 
   // ---------------------------------------------------------------------------
   // Free slots
   // ---------------------------------------------------------------------------
-  logic [  COUNT_W-1:0]             active_count;
-  logic                             free_one;
-  logic                             free_two;
+  logic [  COUNT_W-1:0]                active_count;
+  logic                                free_one;
+  logic                                free_two;
 
   always_comb begin
     active_count = '0;
@@ -89,88 +100,103 @@ module mws_pool_sched
   // ---------------------------------------------------------------------------
   logic [NUM_WARPS-1:0] long_blocked;
   logic [NUM_WARPS-1:0] leaving;
-  logic [NUM_WARPS-1:0] aged;
-  logic [NUM_WARPS-1:0] class_aged;
-  logic [NUM_WARPS-1:0] class_wake;
-  logic [NUM_WARPS-1:0] class_other;
+  logic [NUM_WARPS-1:0] launch_onehot;
 
-  assign long_blocked = head_valid & long_wait;
-  assign leaving      = long_blocked | barrier | halted | ~running;
-  assign demote       = active_q & leaving;
-  assign candidate    = OWNED & running & ~halted & ~barrier & ~active_q & ~long_blocked;
+  assign long_blocked  = head_valid & long_wait;
+  assign leaving       = long_blocked | barrier | halted | ~running;
+  assign demote        = active_q & leaving;
+  assign candidate     = OWNED & running & ~halted & ~barrier & ~active_q & ~long_blocked;
+  assign launch_onehot = launch_start ? (NUM_WARPS'(1) << launch_warp) & OWNED : '0;
 
-  always_comb begin
-    for (int unsigned w = 0; w < NUM_WARPS; w++) begin
-      aged[w] = wait_q[w][WAIT_W-1];
+  // ---------------------------------------------------------------------------
+  // Candidate order
+  // ---------------------------------------------------------------------------
+  // One bit per pair of owned warps records which became a candidate first.
+  // A warp that is not a candidate is put behind every candidate, and two
+  // warps that enter in the same cycle are put in launch order, so among
+  // candidates the bit orders by time waited, then by launch age.
+  for (genvar a = 0; a < NUM_WARPS; a++) begin : g_order_row
+    for (genvar b = 0; b < NUM_WARPS; b++) begin : g_order_col
+      if (a < b && OWNED[a] && OWNED[b]) begin : g_pair
+        logic first_q;
+
+        always_ff @(posedge clk) begin
+          if (!rst_n) begin
+            first_q <= 1'b0;
+          end else if (candidate[a] != candidate[b]) begin
+            first_q <= candidate[a];
+          end else if (!candidate[a]) begin
+            first_q <= launch_onehot[b] || (!launch_onehot[a] && older[a][b]);
+          end
+        end
+
+        assign waited_longer[a][b] = first_q;
+        assign waited_longer[b][a] = !first_q;
+      end else if (a < b) begin : g_foreign
+        assign waited_longer[a][b] = 1'b0;
+        assign waited_longer[b][a] = 1'b0;
+      end else if (a == b) begin : g_self
+        assign waited_longer[a][b] = 1'b0;
+      end
     end
   end
 
-  assign class_aged  = candidate & aged;
-  assign class_wake  = candidate & ~aged & wake_q;
-  assign class_other = candidate & ~aged & ~wake_q;
-
   // ---------------------------------------------------------------------------
-  // Oldest two per class
+  // Ranking
   // ---------------------------------------------------------------------------
-  // A warp is first in its class when no older warp of the class is a
-  // candidate, and second when exactly one is. Both come from the age matrix in
-  // parallel to keep the pick to one tree depth.
-  localparam int unsigned NUM_CLASSES = 3;
-  localparam int unsigned CLASS_AGED = 0;
-  localparam int unsigned CLASS_WAKE = 1;
-  localparam int unsigned CLASS_OTHER = 2;
-
-  logic      [NUM_CLASSES-1:0][NUM_WARPS-1:0] members;
-  logic      [NUM_CLASSES-1:0][NUM_WARPS-1:0] first;
-  logic      [NUM_CLASSES-1:0][NUM_WARPS-1:0] second;
-  presence_t [NUM_CLASSES-1:0]                fill;
-
-  assign members[CLASS_AGED]  = class_aged;
-  assign members[CLASS_WAKE]  = class_wake;
-  assign members[CLASS_OTHER] = class_other;
+  // The ranks and the pairwise order come from registers only, so the late
+  // candidate bits enter the pick just before the counting trees.
+  rank_e [NUM_WARPS-1:0]                rank;
+  logic  [NUM_WARPS-1:0][NUM_WARPS-1:0] ahead;
 
   always_comb begin
-    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-      fill[c] = presence(members[c]);
+    for (int unsigned w = 0; w < NUM_WARPS; w++) begin
+      if (wake_q[w] && wait_q[w][WAIT_W-1:WAKE_W] == '0) rank[w] = RANK_FRESH_WAKE;
+      else if (wait_q[w][WAIT_W-1]) rank[w] = RANK_AGED;
+      else if (wake_q[w]) rank[w] = RANK_WAKE;
+      else rank[w] = RANK_OTHER;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned j = 0; j < NUM_WARPS; j++) begin
       for (int unsigned i = 0; i < NUM_WARPS; i++) begin
-        logic      [NUM_WARPS-1:0] ahead;
-        presence_t                 ahead_count;
-        for (int unsigned j = 0; j < NUM_WARPS; j++) begin
-          ahead[j] = members[c][j] && older[j][i];
-        end
-        ahead_count  = presence(ahead);
-        first[c][i]  = members[c][i] && !ahead_count.one;
-        second[c][i] = members[c][i] && ahead_count.one && !ahead_count.two;
+        if (rank[j] != rank[i]) ahead[j][i] = rank[j] < rank[i];
+        else if (rank[j] == RANK_FRESH_WAKE || rank[j] == RANK_AGED) begin
+          ahead[j][i] = waited_longer[j][i];
+        end else ahead[j][i] = older[j][i] && (j != i);
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // First and second candidate
+  // ---------------------------------------------------------------------------
+  logic [NUM_WARPS-1:0] pick_first;
+  logic [NUM_WARPS-1:0] pick_second;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_WARPS; i++) begin
+      logic      [NUM_WARPS-1:0] above;
+      presence_t                 above_count;
+      for (int unsigned j = 0; j < NUM_WARPS; j++) begin
+        above[j] = candidate[j] && ahead[j][i];
+      end
+      above_count    = presence(above);
+      pick_first[i]  = candidate[i] && !above_count.one;
+      pick_second[i] = candidate[i] && above_count.one && !above_count.two;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Promotion
   // ---------------------------------------------------------------------------
-  logic [NUM_WARPS-1:0] pick_first;
-  logic [NUM_WARPS-1:0] pick_second;
   logic [NUM_WARPS-1:0] promote;
   logic                 launch_direct;
-  logic [NUM_WARPS-1:0] launch_onehot;
 
-  always_comb begin
-    if (fill[CLASS_AGED].one) pick_first = first[CLASS_AGED];
-    else if (fill[CLASS_WAKE].one) pick_first = first[CLASS_WAKE];
-    else pick_first = first[CLASS_OTHER];
-
-    if (fill[CLASS_AGED].two) pick_second = second[CLASS_AGED];
-    else if (fill[CLASS_AGED].one && fill[CLASS_WAKE].one) pick_second = first[CLASS_WAKE];
-    else if (fill[CLASS_AGED].one) pick_second = first[CLASS_OTHER];
-    else if (fill[CLASS_WAKE].two) pick_second = second[CLASS_WAKE];
-    else if (fill[CLASS_WAKE].one) pick_second = first[CLASS_OTHER];
-    else pick_second = second[CLASS_OTHER];
-  end
-
-  assign promote = (free_one ? pick_first : '0) | (free_two ? pick_second : '0);
+  assign promote       = (free_one ? pick_first : '0) | (free_two ? pick_second : '0);
 
   // A launched warp skips the pending pool only when nothing waits there.
-  assign launch_onehot = launch_start ? (NUM_WARPS'(1) << launch_warp) & OWNED : '0;
   assign launch_direct = free_one && !(|candidate);
 
   // ---------------------------------------------------------------------------
@@ -187,7 +213,7 @@ module mws_pool_sched
       wake_q <= (wake_q | (OWNED & long_blocked)) & ~promote & ~launch_onehot;
       for (int unsigned w = 0; w < NUM_WARPS; w++) begin
         if (!candidate[w] || promote[w] || launch_onehot[w]) wait_q[w] <= '0;
-        else if (!aged[w]) wait_q[w] <= wait_q[w] + 1'b1;
+        else if (!wait_q[w][WAIT_W-1]) wait_q[w] <= wait_q[w] + 1'b1;
       end
     end
   end

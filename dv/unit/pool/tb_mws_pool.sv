@@ -16,6 +16,8 @@ module tb_mws_pool
   localparam int unsigned PHASE_LEN = 2500;
   localparam int unsigned RESET_AT = CYCLES / 2;
   localparam int unsigned NO_WARP = 32'hFFFF_FFFF;
+  localparam int unsigned WAKE_CYCLES = 4;
+  localparam int unsigned NUM_CLASSES = 4;
 
   typedef enum int unsigned {
     SLOT_FREE,
@@ -108,7 +110,7 @@ module tb_mws_pool
   // ---------------------------------------------------------------------------
   bit          ref_active   [NUM_WARPS];
   bit          ref_wake     [NUM_WARPS];
-  int unsigned ref_wait     [NUM_WARPS];
+  int unsigned ref_waited   [NUM_WARPS];
 
   // Values of the current cycle
   bit          exp_demote   [NUM_WARPS];
@@ -121,13 +123,27 @@ module tb_mws_pool
     return head[w] && long_pending[w];
   endfunction
 
+  // Classes: woken in the last 4 cycles, aged, woken earlier, the rest
   function automatic int unsigned priority_class(int unsigned w);
-    if (ref_wait[w] >= PROMOTE_AGE_LIMIT) return 0;
-    if (ref_wake[w]) return 1;
-    return 2;
+    if (ref_wake[w] && ref_waited[w] < WAKE_CYCLES) return 0;
+    if (ref_waited[w] >= PROMOTE_AGE_LIMIT) return 1;
+    if (ref_wake[w]) return 2;
+    return 3;
   endfunction
 
-  // Promotions by sorting the candidates on class, then launch order
+  // The first two classes go by time as a candidate, then all by launch order
+  function automatic bit ranks_ahead(int unsigned w, int unsigned other);
+    int unsigned class_w;
+    int unsigned class_other;
+    class_w     = priority_class(w);
+    class_other = priority_class(other);
+    if (class_w != class_other) return class_w < class_other;
+    if (class_w <= 1 && ref_waited[w] != ref_waited[other])
+      return ref_waited[w] > ref_waited[other];
+    return launch_order[w] < launch_order[other];
+  endfunction
+
+  // Promotions by sorting the candidates on class, then time or launch order
   task automatic reference();
     for (int unsigned w = 0; w < NUM_WARPS; w++) begin
       exp_demote[w] = ref_active[w] &&
@@ -153,16 +169,7 @@ module tb_mws_pool
         best = NO_WARP;
         for (int unsigned w = 0; w < NUM_WARPS; w++) begin
           if (sched_of(w) != s || !exp_candidate[w] || exp_promote[w]) continue;
-          if (best == NO_WARP || priority_class(
-                  w
-              ) < priority_class(
-                  best
-              ) || (priority_class(
-                  w
-              ) == priority_class(
-                  best
-              ) && launch_order[w] < launch_order[best]))
-            best = w;
+          if (best == NO_WARP || ranks_ahead(w, best)) best = w;
         end
         if (best != NO_WARP) exp_promote[best] = 1'b1;
       end
@@ -177,11 +184,8 @@ module tb_mws_pool
     for (int unsigned w = 0; w < NUM_WARPS; w++) begin
       bit launched;
       launched = (launch_warp == w);
-      if (exp_candidate[w] && !exp_promote[w] && !launched) begin
-        if (ref_wait[w] < PROMOTE_AGE_LIMIT) ref_wait[w]++;
-      end else begin
-        ref_wait[w] = 0;
-      end
+      if (exp_candidate[w] && !exp_promote[w] && !launched) ref_waited[w]++;
+      else ref_waited[w] = 0;
       if (blocked_long(w)) ref_wake[w] = 1'b1;
       if (exp_promote[w] || launched) ref_wake[w] = 1'b0;
       if (exp_demote[w]) ref_active[w] = 1'b0;
@@ -194,7 +198,7 @@ module tb_mws_pool
     for (int unsigned w = 0; w < NUM_WARPS; w++) begin
       ref_active[w] = 1'b0;
       ref_wake[w]   = 1'b0;
-      ref_wait[w]   = 0;
+      ref_waited[w] = 0;
     end
   endtask
 
@@ -253,15 +257,15 @@ module tb_mws_pool
           else if (long_pending[w] && chance_in(knob_wake)) long_pending[w] = 1'b0;
           if (ref_active[w] && !in_barrier[w] && chance_in(knob_barrier)) in_barrier[w] = 1'b1;
           if (chance_in(ref_active[w] ? knob_exit : knob_exit / 4)) begin
-            slot[w] = SLOT_HALTED;
+            slot[w]        = SLOT_HALTED;
             running_now[w] = 1'b0;
-            in_barrier[w] = 1'b0;
+            in_barrier[w]  = 1'b0;
           end
         end
         SLOT_HALTED: begin
           if (chance_in(60)) begin
-            slot[w] = SLOT_FREE;
-            head[w] = 1'b0;
+            slot[w]         = SLOT_FREE;
+            head[w]         = 1'b0;
             long_pending[w] = 1'b0;
           end
         end
@@ -297,7 +301,9 @@ module tb_mws_pool
   // ---------------------------------------------------------------------------
   int n_checks;
   int n_errors;
-  int n_class          [3];
+  int n_class          [NUM_CLASSES];
+  int n_wake_over_aged;
+  int n_aged_by_wait;
   int n_pair;
   int n_direct;
   int n_queued_launch;
@@ -321,6 +327,11 @@ module tb_mws_pool
       if (exp_promote[w]) begin
         n_class[priority_class(w)]++;
         promoted[sched_of(w)]++;
+        for (int unsigned x = 0; x < NUM_WARPS; x++) begin
+          if (!exp_candidate[x] || exp_promote[x] || priority_class(x) != 1) continue;
+          if (priority_class(w) == 0) n_wake_over_aged++;
+          if (priority_class(w) == 1 && launch_order[x] < launch_order[w]) n_aged_by_wait++;
+        end
       end
       if (exp_demote[w]) begin
         if (slot[w] == SLOT_HALTED || !running_now[w]) n_demote_exit++;
@@ -345,10 +356,12 @@ module tb_mws_pool
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = 32'h85EB_CA6B ^ seed;
     if (rng_state == 0) rng_state = 1;
-    n_checks = 0;
-    n_errors = 0;
-    next_order = 0;
-    launch_warp = NO_WARP;
+    n_checks         = 0;
+    n_wake_over_aged = 0;
+    n_aged_by_wait   = 0;
+    n_errors         = 0;
+    next_order       = 0;
+    launch_warp      = NO_WARP;
     new_phase();
     reset_world();
     reset_reference();
@@ -382,12 +395,15 @@ module tb_mws_pool
 
     // Every feature must have been exercised
     n_missing = 0;
-    for (int k = 0; k < 3; k++) if (n_class[k] == 0) n_missing++;
+    for (int k = 0; k < NUM_CLASSES; k++) if (n_class[k] == 0) n_missing++;
+    if (n_wake_over_aged == 0 || n_aged_by_wait == 0) n_missing++;
     if (n_pair == 0 || n_direct == 0 || n_queued_launch == 0) n_missing++;
     if (n_demote_long == 0 || n_demote_barrier == 0 || n_demote_exit == 0) n_missing++;
 
-    $display("promotions aged %0d wake %0d other %0d, pairs %0d", n_class[0], n_class[1],
-             n_class[2], n_pair);
+    $display("promotions fresh wake %0d aged %0d wake %0d other %0d, pairs %0d", n_class[0],
+             n_class[1], n_class[2], n_class[3], n_pair);
+    $display("fresh wake over aged %0d, aged by wait over an older warp %0d", n_wake_over_aged,
+             n_aged_by_wait);
     $display("launches direct %0d queued %0d, demotions long %0d barrier %0d exit %0d", n_direct,
              n_queued_launch, n_demote_long, n_demote_barrier, n_demote_exit);
     if (n_missing != 0) begin
