@@ -41,6 +41,7 @@ module mws_lifecycle_checker
     input logic [NUM_WARPS-1:0][   WG_W-1:0] warp_wg,
     input logic [NUM_WARPS-1:0]              record_valid,
     input logic [NUM_WARPS-1:0]              free_now,
+    input logic [NUM_WARPS-1:0]              push_want,
     input logic [NUM_WARPS-1:0]              push_grant,
     input logic [   NUM_WG-1:0]              group_open,
     input logic [   NUM_WG-1:0][COUNT_W-1:0] group_expected,
@@ -272,5 +273,40 @@ module mws_lifecycle_checker
   a_push_one :
   assert property ($onehot0(push_grant))
   else $error("lifecycle: more than one record pushed");
+
+  a_push_grant_ready :
+  assert property ((push_grant & ~push_want) == '0)
+  else $error("lifecycle: record pushed before its warp drained");
+
+  // Pushes of other records while one is ready, at most one per other slot
+  logic [NUM_WARPS-1:0][WARP_W:0] passed_over;
+  logic                           lower_waits;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      passed_over <= '0;
+    end else begin
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        if (!push_want[w] || push_grant[w]) passed_over[w] <= '0;
+        else if (|push_grant) passed_over[w] <= passed_over[w] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    lower_waits = 1'b0;
+    for (int w = 1; w < NUM_WARPS; w++) begin
+      if (push_grant[w] && (|(push_want & ((NUM_WARPS'(1) << w) - 1'b1)))) lower_waits = 1'b1;
+    end
+  end
+
+  for (genvar w = 0; w < NUM_WARPS; w++) begin : g_push_fair
+    a_push_fair :
+    assert property (passed_over[w] < (WARP_W + 1)'(NUM_WARPS))
+    else $error("lifecycle: record of warp %0d passed over by every other slot", w);
+  end
+
+  c_push_past_lower :
+  cover property (lower_waits);
 
 endmodule

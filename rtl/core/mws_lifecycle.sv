@@ -356,11 +356,24 @@ module mws_lifecycle
   // ===========================================================================
   // Fault record push
   // ===========================================================================
-  logic [WARP_W-1:0] push_warp;
-  logic              push_fire;
+  // Slots above the last pushed one go first, so a ready record waits behind
+  // at most NUM_WARPS - 1 others.
+  logic [NUM_WARPS-1:0] push_after;
+  logic [NUM_WARPS-1:0] push_upper;
+  logic [   WARP_W-1:0] push_warp;
+  logic                 push_fire;
 
-  assign push_warp           = lowest_warp(push_want);
-  assign push_fire           = fault.push_valid && fault.push_ready;
+  assign push_upper = push_want & push_after;
+  assign push_warp  = (|push_upper) ? lowest_warp(push_upper) : lowest_warp(push_want);
+  assign push_fire  = fault.push_valid && fault.push_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push_after <= '1;
+    end else if (push_fire) begin
+      push_after <= ({NUM_WARPS{1'b1}} << push_warp) << 1;
+    end
+  end
 
   assign fault.push_valid    = |push_want;
   assign fault.push_rec.warp = push_warp;
