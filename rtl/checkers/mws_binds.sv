@@ -24,7 +24,10 @@ bind mws_fetch mws_fetch_checker #(
     .push_valid  (fetch.push_valid),
     .push_warp   (fetch.push_warp),
     .pending     (pending),
-    .buffer_empty(buffer_empty)
+    .buffer_empty(buffer_empty),
+    .late_hit    (late_hit),
+    .use_late    (use_late),
+    .grant_valid (grant_valid)
 );
 
 bind mws_ibuffer mws_ibuffer_checker #(

@@ -32,7 +32,10 @@ module mws_fetch_checker
 
     // Internal state
     input logic [NUM_WARPS-1:0] pending,
-    input logic [NUM_WARPS-1:0] buffer_empty
+    input logic [NUM_WARPS-1:0] buffer_empty,
+    input logic [NUM_SCHED-1:0] late_hit,
+    input logic                 use_late,
+    input logic                 grant_valid
 );
 
   // ---------------------------------------------------------------------------
@@ -126,6 +129,41 @@ module mws_fetch_checker
       redirect ##1 ic_req_valid && ic_req_warp == $past(
         issue_warp[s]
     ));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Same-cycle requests of two schedulers
+  // ---------------------------------------------------------------------------
+  if (NUM_SCHED == 2) begin : g_late_pair
+    logic contested;
+    logic winner;
+    logic last_winner;
+    logic seen;
+
+    assign contested = grant_valid && use_late && (&late_hit);
+    assign winner    = (ic_req_warp == issue_warp[1]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        seen        <= 1'b0;
+        last_winner <= 1'b0;
+      end else if (contested) begin
+        seen        <= 1'b1;
+        last_winner <= winner;
+      end
+    end
+
+    a_late_winner_issued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      contested |-> ic_req_warp == issue_warp[0] || ic_req_warp == issue_warp[1]);
+
+    a_late_alternates :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      contested && seen |-> winner != last_winner)
+    else $error("fetch: one scheduler won two same-cycle requests in a row");
+
+    c_late_second_wins :
+    cover property (@(posedge clk) disable iff (!rst_n) contested && winner);
   end
 
   // ---------------------------------------------------------------------------

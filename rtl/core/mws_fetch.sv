@@ -34,6 +34,8 @@ module mws_fetch
   typedef logic [PC_W-1:0] pc_t;
   typedef logic [NUM_SCHED-1:0] sched_vec_t;
 
+  localparam int unsigned SCHED_W = (NUM_SCHED > 1) ? $clog2(NUM_SCHED) : 1;
+
   localparam pc_t PAIR_MASK = ~pc_t'(1);
 
   // ---------------------------------------------------------------------------
@@ -77,6 +79,7 @@ module mws_fetch
   pc_t                                    held_addr;
   logic       [   WARP_W-1:0]             rotate_first;
   logic                                   prefer_late;
+  logic       [  SCHED_W-1:0]             late_favour;
 
   sched_vec_t                             redirect_valid;
   logic       [NUM_SCHED-1:0][WARP_W-1:0] redirect_warp;
@@ -122,32 +125,50 @@ module mws_fetch
   // ---------------------------------------------------------------------------
   // A branch or exit that takes effect is not followed by a same-cycle fetch:
   // the branch target is not known in time and an exiting warp needs nothing.
-  warp_vec_t               late_eligible;
-  sched_vec_t              late_hit;
-  logic                    any_late;
-  logic       [WARP_W-1:0] late_warp;
-  pc_t                     late_pc;
+  warp_vec_t                              late_eligible;
+  sched_vec_t                             late_hit;
+  logic                                   any_late;
+  logic                                   late_contested;
+  logic       [  SCHED_W-1:0]             late_sched;
+  pc_t        [NUM_SCHED-1:0]             sched_pc;
+  logic       [NUM_SCHED-1:0][WARP_W-1:0] sched_warp;
+  logic       [   WARP_W-1:0]             late_warp;
+  pc_t                                    late_pc;
 
   always_comb begin
     late_eligible = fetch.empty_next & ~buffer_empty & warps.running;
-    late_warp     = '0;
-    late_pc       = '0;
+    late_sched    = '0;
     for (int s = NUM_SCHED - 1; s >= 0; s--) begin
       late_hit[s] = issue.valid[s] && !issue.fault[s] && late_eligible[issue.warp[s]] &&
           !(issue.taken[s] && (issue.entry[s].ctrl == CTRL_BRA || issue.entry[s].ctrl == CTRL_EXIT));
-      if (late_hit[s]) begin
-        late_warp = issue.warp[s];
-        late_pc   = pc[issue.warp[s]];
+      sched_warp[s] = issue.warp[s];
+      sched_pc[s] = pc[issue.warp[s]];
+      if (late_hit[s]) late_sched = SCHED_W'(s);
+    end
+
+    // The favoured scheduler wins when both empty a warp in this cycle.
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      if (late_hit[s] && late_favour == SCHED_W'(s)) late_sched = SCHED_W'(s);
+    end
+
+    late_warp = '0;
+    late_pc   = '0;
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      if (late_sched == SCHED_W'(s)) begin
+        late_warp = sched_warp[s];
+        late_pc   = sched_pc[s];
       end
     end
-    any_late = |late_hit;
+
+    any_late       = |late_hit;
+    late_contested = !$onehot0(late_hit);
   end
 
   // ---------------------------------------------------------------------------
   // Request
   // ---------------------------------------------------------------------------
   // Active-pool warps come first and a rotating pointer orders warps within
-  // each pool; a warp just emptied by issue alternates with the other active
+  // each pool. A warp just emptied by issue alternates with the other active
   // ones when both wait.
   logic              grant_valid;
   logic              use_late;
@@ -172,6 +193,7 @@ module mws_fetch
       held_addr    <= '0;
       rotate_first <= '0;
       prefer_late  <= 1'b1;
+      late_favour  <= '0;
     end else begin
       held_valid <= ic_req_valid && !ic_req_ready;
       if (ic_req_valid && !ic_req_ready) begin
@@ -185,6 +207,10 @@ module mws_fetch
 
       if (grant_valid && any_late && any_early_active) begin
         prefer_late <= !use_late;
+      end
+
+      if (grant_valid && use_late && late_contested) begin
+        late_favour <= (late_sched == SCHED_W'(NUM_SCHED - 1)) ? '0 : late_sched + 1'b1;
       end
     end
   end
