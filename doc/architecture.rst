@@ -86,10 +86,11 @@ Writeback             8        The result buffer wins the bank write port and th
 ====================  =======  ================================================================
 
 Select and issue is a one-cycle loop. Everything needed to select the same
-warp again in cycle 1 completes in cycle 0. Readiness may be computed one
-cycle ahead for both buffer entries. Entry 1 is then also checked against the
-vector or predicate destination of entry 0, because entry 0's pending bit is
-not yet visible when entry 1 is evaluated.
+warp again in cycle 1 completes in cycle 0. Readiness is computed in the select
+cycle from registered state only (instruction buffer heads, pending bits, pool,
+collector and tag state), so the pending bit that a selection sets in cycle 0
+is seen by the next selection in cycle 1. Nothing is computed a cycle ahead,
+and the second buffer entry is never examined.
 
 A collector written in cycle 0 empties into its dispatch register in cycle 2
 and takes a new instruction in cycle 3. A collector therefore turns around in
@@ -100,9 +101,14 @@ absorbs a one-cycle bank conflict without losing an issue slot.
 ===============================
 
 Each warp has a PC and a two-entry buffer of decoded instructions. Fetch sends
-one request per cycle, active-pool warps first and oldest first within each
-group. A warp is fetched when it is live, has no request outstanding and its
-buffer will be empty at the end of the cycle. When the PC is even both words of
+one request per cycle, active-pool warps first and in the order of a rotating
+pointer within each group. A warp is fetched when it is live, has no request
+outstanding and its buffer will be empty at the end of the cycle. A warp
+emptied by the issue of the current cycle is requested in the same cycle, in
+turn with the other waiting active warps. In variant B a bit that changes at
+every meeting decides between two such warps of the two schedulers. With a
+fixed order the odd scheduler would lose every meeting and wait about twice as
+long for the port. When the PC is even both words of
 the pair are kept, and when it is odd only the upper word is kept. Buffer space
 is reserved when the request is sent, so the response has no ready and every
 fetched word is used unless a taken branch discards it. A taken branch loads
@@ -180,42 +186,81 @@ A pending warp becomes a promotion candidate when its head no longer waits on
 a long producer and it is not at a barrier. Each scheduler promotes up to two
 candidates per cycle. The classes are ranked as follows:
 
-1. Aged candidates, which have waited 64 cycles as candidates, oldest first.
-2. Wake candidates, made so by a long-latency write, oldest first.
-3. Barrier-release and launch candidates, oldest first.
+1. Wake candidates in their first 4 cycles as candidates, longest-waiting
+   first.
+2. Aged candidates, which have waited 64 cycles as candidates,
+   longest-waiting first.
+3. Other wake candidates, made so by a long-latency write, oldest first.
+4. Barrier-release and launch candidates, oldest first.
+
+Each candidate has a saturating count of its cycles as a candidate, which
+places it in the first two classes. The longest-waiting order comes from one
+register per pair of warps of the scheduler. It records which of the two
+became a candidate first, and takes launch age when both become candidates in
+the same cycle. Ranks and pair order are formed from registers alone, so the
+candidate bits, which arrive late from the scoreboard, only gate one matrix
+ahead of the counting trees that find the first and second candidate.
 
 The SFU and LSU result buffers each write at most one entry per cycle, so at
 most two warps wake per cycle and both can be promoted at once. A warp woken
-by a write in cycle *t* is selectable by cycle *t* + 4 when a free slot is
-left for it. The aged class keeps a stream of wake candidates from holding
-launched and released warps out of the active pool.
+by a write in cycle *t* is selectable by cycle *t* + 4 when a slot is free for
+it, because in its first cycles as a candidate only warps woken before it rank
+ahead. The aged class keeps a stream of older wake candidates from holding
+launched and released warps out of the active pool. A free slot goes to an
+aged candidate unless a warp woken in the previous 4 cycles wants it, and the
+aged candidate that has waited longest is served first.
 
 6.2 Selection
 -------------
 
 Selection is greedy-then-oldest over the ready active warps. The warp selected
 last keeps priority while it stays ready, and otherwise the oldest ready warp
-wins. Each active warp has a wait counter that runs from the first cycle its
-dependencies are clear. The counter is kept through cycles lost to a missing
-collector, quota place or load tag, and cleared on selection or on leaving the
-active pool. A warp with a count of 8 or more overrides greedy and oldest, and
-the largest count wins among such warps. When the longest-waiting one lacks
-only a structural resource, that resource is reserved for it. This keeps a warp
-that is ready only one cycle in four (behind the SFU quota, for example) from
-being passed over, and bounds the wait of a ready active warp to 16 cycles
-unless its pipe is saturated.
+wins. Each active warp has a wait counter that runs in every cycle its
+dependencies are clear and it is not selected, whether or not it finds a
+collector, quota place or load tag. The counter holds in other cycles and is
+cleared on selection or on leaving the active pool. A warp with a count of 8 or
+more overrides greedy and oldest, and the largest count wins among such warps.
+This keeps a warp that is ready only one cycle in four (behind the SFU quota,
+for example) from being passed over, and bounds the wait of a ready active
+warp to 16 cycles unless its pipe is saturated.
 
 A warp is ready when its head is valid, it is not blocked, its dependencies are
 clear (or only its guard, for an elided or control instruction), a collector is
-free, the SFU or LSU quota allows the instruction, a load finds a free tag, and
-no older SFU or LSU instruction of the warp is still in a collector while the
-scheduler holds a follower. A follower is an instruction selected past such an
-older instruction of its own warp. The issue stage marks it with a bit per
-collector, written at every allocation, and a follower counts as held while
-its collector is busy. At most two collectors per scheduler may hold SFU
-instructions, and at most two may hold loads or stores. With these rules, a
-busy SFU or LSU holds back at most one younger instruction per scheduler in the
-collectors, and exhausted tags hold back none.
+free, the SFU or LSU quota allows the instruction, a load is offered a tag, and
+no reservation holds one of these for another warp. A follower is an
+instruction selected past an older SFU or LSU instruction of its own warp that
+is still in a collector. A warp with such an older instruction in a collector
+is treated as not dependency-ready while a follower is held or while the quota
+places of that pipe are all taken, so its wait counter stops. The issue stage
+marks a follower with two bits per collector, written at every allocation,
+which name the pipe it waits behind, and a follower counts as held while its
+collector is busy.
+
+At most two collectors per scheduler take SFU places and at most two take LSU
+places. A collector takes a place while it holds an instruction of that pipe
+or a held follower behind one. The pipe a follower waits behind comes from one
+bit per warp that records whether its last SFU or LSU instruction went to the
+SFU. One bit suffices, because a warp that can be selected has at most one SFU
+or LSU instruction in a collector. With these rules, a busy SFU or LSU ties up
+at most two collectors per scheduler, and exhausted tags hold back none.
+
+The longest-waiting starving warp of each scheduler has the resources it lacks
+reserved from the next cycle. A quota place is reserved whenever the warp
+lacks one. A collector is reserved only when it is the one thing the warp
+lacks, because a collector held for a warp that also waits for a tag or a
+quota place would leave the pipes idle. These reservations are found again in
+every cycle, so they end when the warp is selected, leaves the pool or is
+overtaken.
+
+The load tag reservation is one register in the issue stage for the whole
+block, holding the reserving warp. A starving warp that lacks a tag claims it,
+and when both schedulers claim in one cycle the favoured one wins. The holder
+keeps it until it is ready, leaves the pool or is overtaken, even while it
+lacks only a collector, because in variant B the other scheduler would
+otherwise take a tag that frees in the meantime. The holder's scheduler is
+favoured in the tag offer, so that it sees a lone free tag. Every readiness
+term that these rules add comes from registers, which keeps them off the
+select loop.
 
 7. Operand Collection
 =====================
@@ -303,9 +348,12 @@ draining warps and warps that hold a record, so a launch accepted by
 
 A warp makes one fault record per launch. The record stays with the warp while
 it drains, so a load error that returns after exit or after a precise fault
-only sets its ``more`` flag. Once the warp has drained, the record is pushed
-into the 8-entry queue, lowest slot first, and only then is the slot freed. A
-full queue therefore holds back the slot, never the record.
+only sets its ``more`` flag. The record is pushed into the 8-entry queue once
+no collector or dispatch register holds an instruction of the warp, its
+scoreboard is clear and no fetch of it is outstanding, and only then is the
+slot freed. A full queue therefore holds back the slot, never the record.
+Among ready records, the first slot above the one pushed last goes first, so
+a stream of new records cannot hold back an older one.
 
 12. Control and Status
 ======================
@@ -362,6 +410,8 @@ the Malvasia-WS requirements.
 * A follower lets one warp per scheduler select past its own load, store or
   SFU instruction while that instruction is still in a collector, which would
   otherwise cost the warp 3 cycles. It matters most with 4 warps per scheduler.
+  The follower takes a quota place of the pipe it waits behind, so a stalled
+  SFU or LSU never ties up more than two collectors of a scheduler.
 * A woken warp is selectable within 4 cycles of its write when a slot is free.
 * A ready active warp waits at most 16 cycles unless its pipe is saturated.
 

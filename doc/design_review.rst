@@ -8,10 +8,13 @@ Malvasia-WS Design Review
 The plan of the block was reviewed before design work by reviewers who had no
 part in it and who had only the requirements and the plan. They worked
 concrete cases through it and kept only faults they could show. A second
-review of the revised plan added cases S1 to S5. Every fix below is part of
-the Malvasia-WS Interface Specification and the Malvasia-WS
-Microarchitecture. No test has been written yet, so every entry names the test
-that will cover it and is marked planned.
+review of the revised plan added cases S1 to S5. The block as built departs
+from the plan in a few places, so a third review by a reviewer who had no part
+in the design read the requirements, the plan and the as-built documents and
+added cases S6 to S15. Every fix below is part of the Malvasia-WS Interface
+Specification and the Malvasia-WS Microarchitecture. The last column names the
+tests that cover each case. Every one of them is in the suite that ``make
+test`` runs, and they passed in the run recorded in the test plan.
 
 2. Findings
 ===========
@@ -34,9 +37,11 @@ test that covers it.
        issues in the next cycle and reads the old r1. A compare followed by
        the instruction it guards fails the same way.
      - High
-     - Buffer entry 1 is also checked against the vector or predicate
-       destination of entry 0 whenever readiness is computed ahead.
-     - Planned: ``dep_pair``, ``cmp_guard``, in both variants
+     - The plan's fix checked buffer entry 1 against the destination of
+       entry 0. The block computes readiness in the select cycle from
+       registered state instead, so the pending bit set by the previous
+       selection is always seen and the check is not needed.
+     - ``dep_pair``, ``cmp_guard``, in both variants
    * - R2
      - Warp A runs ``st [x],r5`` then ``exit``, warp B runs ``bar`` then
        ``ld r6,[x]``. A's store waits in a collector on a denied bank read,
@@ -46,7 +51,7 @@ test that covers it.
      - Exit and fault count a warp as finished only once no collector or
        dispatch register holds an instruction of it, as for a barrier
        arrival.
-     - Planned: ``barrier_store_order``
+     - ``barrier_store_order``
    * - R3
      - ``ld r1`` then ``exit``, and the load returns an error. Exit and fault
        both count the warp as finished, so a barrier releases early or a
@@ -56,7 +61,7 @@ test that covers it.
      - Per-warp arrived and finished bits. Only the first of exit and fault
        counts, and a fault after arrival moves the warp from arrived to
        finished. One record per launch, later errors set ``more``.
-     - Planned: ``load_error_after_exit``
+     - ``load_error_after_exit``
    * - R4
      - Sixteen warps fault on divergent branches with the interrupt off. The
        queue fills, the eight warps still holding records keep all active
@@ -64,25 +69,26 @@ test that covers it.
      - High
      - An exited or halted warp leaves its active slot in the next cycle,
        drains outside the pools and is never promoted.
-     - Planned: ``fault_queue_full``
+     - ``fault_queue_full``
    * - R5
      - A warp launched with mask 0x0FFF reaches an unguarded exit. Its guard
        mask is neither full nor zero, so it faults as divergent.
      - High
      - Control takes effect when the guard mask equals the launch mask, is
        elided when it is zero and faults otherwise.
-     - Planned: ``partial_mask_control``
+     - ``partial_mask_control``
    * - R6
      - All 32 load tags are in use. A greedy warp puts a load in collector 0,
        which cannot dispatch, and three younger adds in collectors 1 to 3,
        which may not pass it. No collector is free and the ALU idles for the
        load latency.
      - Medium
-     - A load takes its tag at issue and is not ready without one. A warp is
-       not ready while an older SFU or LSU instruction of it waits in a
-       collector. At most two collectors per scheduler hold SFU and two hold
-       LSU instructions.
-     - Planned: ``tags_exhausted``
+     - A load takes its tag at issue and is not ready without one. At most
+       two collectors per scheduler hold SFU and two hold LSU instructions.
+       The plan also kept a warp back while an older SFU or LSU instruction
+       of it waited in a collector. The block replaces this with the follower
+       rule of S6.
+     - ``tags_exhausted``, ``tag_reserve_collector``
    * - R7
      - An SFU result of warp 12 and a load result of warp 3 are written in one
        cycle with two slots free. One promotion per cycle makes warp 12
@@ -93,7 +99,7 @@ test that covers it.
        and up to two warps are promoted per cycle per scheduler. The SFU and
        LSU buffers each write one entry per cycle, so at most two warps wake
        at once.
-     - Planned: ``double_wake`` and the wake-bound assertion
+     - ``double_wake`` and the wake-bound assertion
    * - R8
      - With dispatch straight from the collector, a collector turns around in
        4 cycles, so four of them give exactly 1.0 issue per cycle and every
@@ -105,14 +111,14 @@ test that covers it.
        cycles. The bank-conflict stall counts cycles in which nothing issued,
        a warp lacked only a collector and an occupied collector had a read
        denied during its occupancy.
-     - Planned: ``perf_random_mix``, ``perf_conv``
+     - ``perf_random_mix``, ``perf_conv``
    * - R9
      - In variant B simultaneous allocations were ordered scheduler 0 first,
        so scheduler 1 lost every shared bank and variant B reached about 1.67
        against 1.7 instructions per cycle.
      - Medium
      - The order of simultaneous allocations alternates every cycle.
-     - Planned: ``perf_conv`` in variant B, with per-scheduler issue rates
+     - ``perf_conv`` in variant B, with per-scheduler issue rates
    * - R10
      - A convolution with one output pixel per thread chains nine FMAs on one
        accumulator. Dependent instructions nine cycles apart hold eight warps
@@ -123,7 +129,7 @@ test that covers it.
        when the producer writes every lane of the launch mask, giving a
        5-cycle distance. Fetch requests the next pair when the buffer will be
        empty at the end of the cycle.
-     - Planned: ``perf_conv`` at 8, 16 and 32 warps, ``forward_full_partial``
+     - ``perf_conv`` at 8, 16 and 32 warps, ``forward_full_partial``
    * - S1
      - ``r1 = a * b + r1`` has its destination pending, so it can never use
        forwarding and the chained convolution stays at 8/9 = 0.89
@@ -133,7 +139,7 @@ test that covers it.
        pending when that register is also a forwardable source, its producer
        the only pending writer and the warp has no chain open. The two writes
        keep program order through one bank.
-     - Planned: ``accumulate_chain``, ``perf_conv``
+     - ``accumulate_chain``, ``perf_conv``
    * - S2
      - A load error that returns after a clean exit, or after the warp's
        record has been popped, is lost.
@@ -141,7 +147,7 @@ test that covers it.
      - Any first error makes a record, after exit too. The record stays with
        the warp until all its loads have returned and is then queued, so
        later errors set its ``more`` flag.
-     - Planned: ``load_error_after_exit``
+     - ``load_error_after_exit``
    * - S3
      - Variant B chooses the half with fewer live warps. Draining warps hold
        slots without being live, so a launch can be accepted into a half with
@@ -149,14 +155,14 @@ test that covers it.
      - High
      - The half with fewer occupied slots is chosen, counting draining warps
        and warps that hold a record, and the even half on a tie.
-     - Planned: ``launch_half_choice``
+     - ``launch_half_choice``
    * - S4
      - A steady stream of wake candidates keeps launched and barrier-released
        warps out of the active pool indefinitely.
      - Medium
      - A candidate that has waited 64 cycles is promoted ahead of every class,
        oldest first.
-     - Planned: ``aged_promotion``
+     - ``aged_promotion``
    * - S5
      - A warp that is ready only one cycle in four, behind the SFU quota,
        restarts its wait count each time and is never forced through, which
@@ -165,4 +171,78 @@ test that covers it.
      - The wait count runs from the cycle the dependencies clear and is kept
        through collector, quota and tag stalls. A freed resource is reserved
        for the longest-waiting starving warp.
-     - Planned: ``starvation_intermittent`` and the issue-bound assertion
+     - ``starvation_intermittent`` and the issue-bound assertion
+   * - S6
+     - The LSU holds its request ready low for 100 cycles. Two warps' stores
+       and one follower fill three collectors, so one collector turns over
+       every 3 cycles and seven ALU warps wait about 20 cycles each with the
+       ALU idle.
+     - Medium
+     - A follower takes a quota place of the pipe its older instruction waits
+       for, so at most two collectors per scheduler wait on the LSU and two on
+       the SFU.
+     - ``lsu_stall_follower``, the issue-bound assertion
+   * - S7
+     - In the same stall a warp whose own store waits behind the follower of
+       another warp is dependency-ready for 100 cycles and never selected, so
+       the 16-cycle bound fails.
+     - Medium
+     - The issue bounds exempt a warp while an older SFU or LSU instruction of
+       it waits in a collector behind a saturated pipe.
+     - ``lsu_stall_follower``
+   * - S8
+     - Variant B with every load tag in use. A tag reservation of each
+       scheduler that holds for both shuts out the other, so no load is ever
+       selected again.
+     - High
+     - One rule for both schedulers that cannot block itself, stated with the
+       meeting of two claimants in the collisions section.
+     - ``tag_reserve_both``
+   * - S9
+     - A starving load warp that lacks both a collector and a tag reserves the
+       collector, so freed collectors stay empty and the ALU idles for the
+       load latency.
+     - Medium
+     - A collector is reserved only when it is the one thing the warp lacks.
+     - ``tag_reserve_collector``
+   * - S10
+     - A warp holding a reservation halts on a load error and is never
+       selected, so the reservation never ends.
+     - Medium
+     - A reservation ends when its warp is selected, leaves the active pool or
+       stops being the longest-waiting starving warp.
+     - ``reserve_halt``
+   * - S11
+     - A slot frees in the cycle a load wakes a warp, and an aged candidate
+       takes it, so the woken warp misses the 4-cycle bound of the
+       requirements.
+     - Medium
+     - A wake candidate ranks ahead of aged candidates during its first 4
+       cycles as a candidate.
+     - ``wake_vs_aged``, ``double_wake``, the wake-bound checker
+   * - S12
+     - With 32 warps and 300-cycle loads every candidate ages, and aged
+       candidates ordered by launch age starve the youngest warps.
+     - Low
+     - Aged candidates are ordered by time waited, launch age on a tie.
+     - ``aged_order``, ``aged_promotion``
+   * - S13
+     - Records pushed lowest slot first let a stream of zero-mask launches in
+       low slots keep an older record in a high slot out of the queue.
+     - Low
+     - The push takes the first ready slot above the last one pushed, so a
+       ready record waits behind at most 31 others.
+     - ``record_push_order``
+   * - S14
+     - The push condition referred to the drain rule, which itself waited for
+       the push.
+     - Low
+     - The specification names the push condition directly and states the
+       slot-free rule separately.
+     - Specification only
+   * - S15
+     - The microarchitecture and this table still described the plan's
+       readiness check and the plan's SFU and LSU rule.
+     - Low
+     - Both documents were brought in line with the block.
+     - Documents only

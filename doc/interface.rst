@@ -199,10 +199,15 @@ taken branch while the request was outstanding is discarded. An error response
 causes no fault by itself. The warp faults (``FAULT_FETCH``) only when it
 reaches the first word it needed from that pair, as section 8 describes.
 
-Fetch requests are made one per cycle. Active-pool warps are served before
-pending ones, and oldest first (in launch order) within each group. A warp is
-fetched when it is live, has no request outstanding and its instruction buffer
-will be empty at the end of the cycle.
+Fetch requests are made one per cycle. A warp is fetched when it is live, has
+no request outstanding and its instruction buffer will be empty at the end of
+the cycle. Active-pool warps are served before pending ones, and a rotating
+pointer that starts after the warp served last orders the warps within each
+group. A warp whose buffer is emptied by an issue in the current cycle can be
+requested in that cycle. It alternates with the other waiting active warps
+when both are present. In variant B, when both schedulers empty a warp in one
+cycle, a bit that changes at every such meeting decides which of the two is
+requested first, so each scheduler wins every second meeting.
 
 3.6 ALU
 -------
@@ -674,16 +679,18 @@ or dispatch register holds an instruction of it. Only the first of its exit
 and faults counts. If its arrival at a barrier had been counted, the same
 update moves it from arrived to finished.
 
-A leaving warp drains. It frees its slot in the first cycle in which all of
-these hold:
+A leaving warp drains. It has drained in the first cycle in which all of these
+hold:
 
 * No collector or dispatch register holds an instruction of it.
 * Its scoreboard is clear, so all outstanding loads have returned and all
   results have been written.
 * No fetch of it is outstanding.
-* Its fault record, if it has one, has entered the fault queue.
 
-A slot freed in cycle *t* can take a launch from cycle *t* + 1.
+A drained warp without a fault record frees its slot in that cycle. A drained
+warp with a record frees its slot in the cycle in which the record enters the
+fault queue (section 8.5), which can be later. A slot freed in cycle *t* can
+take a launch from cycle *t* + 1.
 
 7.4 Completion
 --------------
@@ -773,12 +780,19 @@ error. Every later error of that warp, whether a load error after a fault,
 after exit or after another load error, sets ``more`` and changes nothing else
 in the record.
 
-The record stays with its warp until the warp has drained (section 7.3), so
-that a late load error still finds it. It is then pushed into the fault queue,
-which holds 8 records. Records enter the queue one per cycle, lowest warp slot
-first among the warps ready to push. A push needs the queue not full at the
-start of the cycle. While the queue is full, the warp keeps its record and its
-slot, so no record is lost. Other warps keep running throughout.
+The record stays with its warp so that a late load error still finds it. A
+record is ready to be pushed in every cycle in which no collector or dispatch
+register holds an instruction of its warp, the warp's scoreboard is clear and
+no fetch of the warp is outstanding. The push frees the slot in the same cycle
+(section 7.3).
+
+The fault queue holds 8 records. Records enter it one per cycle, and a push
+needs the queue not full at the start of the cycle. When several records are
+ready, the first ready slot above the slot pushed last is taken, wrapping from
+slot 31 to slot 0. After reset the search starts at slot 0. A ready record
+therefore waits behind at most 31 others, however many new records become
+ready. While the queue is full, the warp keeps its record and its slot, so no
+record is lost. Other warps keep running throughout.
 
 Software reads the head record through ``FAULT_INFO``, ``FAULT_PC`` and
 ``FAULT_MASK`` and removes it by writing ``FAULT_POP`` (section 11).
@@ -798,52 +812,68 @@ with a load or SFU result) or when it waits at a barrier. An exited or halted
 warp leaves its slot in the next cycle and goes to neither pool.
 
 A pending warp becomes a promotion candidate when its head no longer waits on
-a long-latency producer and it is not at a barrier. Each scheduler promotes up
-to two candidates per cycle into free active slots, in this order:
+a long-latency producer and it is not at a barrier. A candidate whose head
+waited on a long-latency producer since its last promotion or launch is a wake
+candidate. Each scheduler promotes up to two candidates per cycle into free
+active slots, in this order:
 
-1. Aged candidates, which have been candidates for 64 cycles or more, oldest
+1. Wake candidates in their first 4 cycles as candidates, longest-waiting
    first.
-2. Wake candidates, which were demoted for a long-latency producer, oldest
-   first.
-3. Barrier-release and launch candidates, oldest first.
+2. Aged candidates, which have been candidates for 64 cycles or more,
+   longest-waiting first.
+3. Other wake candidates, oldest first.
+4. Barrier-release and launch candidates, oldest first.
 
-Oldest means earliest launched. A launched warp skips the pending pool only
-when a slot is free and no candidate is waiting (section 7.1).
+Longest-waiting means the most consecutive cycles as a candidate, and the
+oldest on a tie. Oldest means earliest launched. A launched warp skips the
+pending pool only when a slot is free and no candidate is waiting (section
+7.1).
 
 9.2 Readiness
 -------------
 
 An active warp is dependency-ready when its head entry is valid, it is not
-blocked (at a barrier, exited, halted or waiting for a control outcome) and
-the registers its head uses have no pending write that stops it. For an
+blocked (at a barrier, exited, halted or waiting for a control outcome), it
+does not wait behind an older SFU or LSU instruction (see below) and the
+registers its head uses have no pending write that stops it. For an
 instruction that is not elided or control this means that each source read is
 not pending or is forwardable, the vector destination is not pending (or is an
 accumulate chain, section 10.2), and the predicate destination and guard
 predicate are not pending. An elided or control instruction only needs its
-guard predicate not pending. An illegal or fetch-error head is dependency-ready
-as soon as it is valid and the warp is not blocked.
-
-A dependency-ready warp is ready in every respect when, for an instruction
-bound for a collector, all of these also hold:
-
-* A collector of its scheduler is free.
-* For an SFU instruction, fewer than 2 collectors of the scheduler hold SFU
-  instructions.
-* For a load or store, fewer than 2 collectors of the scheduler hold LSU
-  instructions.
-* For a load, a load tag is free. The tag is reserved at selection.
-* While the scheduler holds a follower, no older SFU or LSU instruction of the
-  same warp is still in a collector.
+guard predicate not pending. An illegal or fetch-error head is
+dependency-ready as soon as it is valid and the warp is not blocked.
 
 An instruction selected while an older SFU or LSU instruction of its warp is
 still in a collector is a follower. It is held from the next cycle until its
 collector is free again, and a scheduler holds at most one follower at a time.
-A stalled SFU or LSU therefore keeps at most one younger instruction per
-scheduler waiting in a collector behind it.
+A warp that still has an older SFU or LSU instruction in a collector waits
+behind it, and is not dependency-ready, while the scheduler holds a follower
+or while both quota places of that instruction's pipe are taken (see below).
 
-In variant B the load tags are shared. In each cycle the scheduler favoured by
-a bit that alternates every cycle counts a tag as free when one is free, and
-the other scheduler only when two or more are free.
+A collector takes an SFU place while it holds an SFU instruction or a held
+follower of one, and an LSU place while it holds a load or store or a held
+follower of one. A follower that is itself an SFU or LSU instruction also
+takes a place of its own pipe. A dependency-ready warp is ready in every
+respect when, for an instruction bound for a collector, all of these also
+hold:
+
+* A collector of its scheduler is free.
+* For an SFU instruction, or a follower of one, fewer than 2 collectors of the
+  scheduler take an SFU place.
+* For a load or store, or a follower of one, fewer than 2 collectors of the
+  scheduler take an LSU place.
+* For a load, a load tag is offered to its scheduler. The tag is reserved at
+  selection.
+* None of these resources is reserved for another warp (section 9.3).
+
+A stalled SFU or LSU therefore holds at most 2 collectors per scheduler, and
+at most one of them holds a younger instruction that waits behind it.
+
+In variant B the load tags are shared. In each cycle the favoured scheduler is
+offered a tag when one is free, and the other scheduler only when two or more
+are free, so the two never take the same tag. Scheduler 1 is favoured while
+one of its warps holds the load tag reservation (section 9.3), and scheduler 0
+otherwise.
 
 9.3 Selection
 -------------
@@ -853,24 +883,44 @@ The warp selected last keeps priority while it stays ready, and otherwise the
 oldest ready warp is selected. Selection stops while ``CTRL.ISSUE_EN`` is 0.
 
 Each active warp has a wait count. It runs in every cycle in which the warp is
-dependency-ready and not selected, and it keeps its value through cycles lost
-to a missing collector, pipe quota or load tag. It returns to zero when the
-warp is selected or leaves the active pool. A warp with a wait count of 8 or
-more is starving, and starving warps take precedence over the greedy and
-oldest rules. Among starving warps the largest wait count wins, and the oldest
-on a tie.
+dependency-ready and not selected, also when the warp lacks a collector, a
+quota place or a load tag, and it keeps its value in other cycles. It returns
+to zero when the warp is selected or leaves the active pool. A warp with a
+wait count of 8 or more is starving, and starving warps take precedence over
+the greedy and oldest rules. Among starving warps the largest wait count wins,
+and the oldest on a tie. This warp is the top warp of its scheduler.
 
-When the longest-waiting starving warp is held back only by a collector, an
-SFU or LSU quota place or a load tag, that kind of resource is reserved for
-it. No other warp of the scheduler may take one until the starving warp has
-been selected. In variant B a load tag reservation holds for both schedulers.
+When the top warp is not ready, the resources it lacks are reserved for it
+from the next cycle, as follows:
+
+* An SFU or LSU quota place that it lacks is reserved, and no other warp of
+  the scheduler may take a place of that pipe.
+* A collector is reserved only when it is the one thing the warp lacks, and no
+  other warp of the scheduler may then take a collector. A warp that lacks a
+  quota place or a load tag reserves that alone.
+* A load tag that it lacks is claimed for the load tag reservation.
+
+Collector and quota place reservations are decided again in every cycle, so
+each lasts only while its warp is the top warp and still lacks the resource.
+
+One load tag reservation serves the whole block. While it holds, no warp of
+either scheduler other than its own warp may take a tag. It is claimed by a
+top warp whose head is a load and that is offered no tag or finds the tags
+reserved for another warp. It holds from the cycle after the claim and ends
+after the cycle in which its warp is selected, leaves the active pool or stops
+being the top warp of its scheduler. Until then it stays with its warp, also
+while that warp lacks only a collector or a quota place. When it ends or is
+free, the next claimant takes it, and when both schedulers claim in one cycle
+the favoured scheduler's warp takes it.
 
 9.4 Bounds
 ----------
 
 A pipe is saturated in a cycle when its request port shows valid high and
 ready low. For a load, the LSU also counts as saturated in a cycle in which no
-load tag is free. The ALU is not saturated while ``alu_req_ready`` is high.
+load tag is free for it, because none is free or the load tag reservation
+holds the free ones for another warp. The ALU is not saturated while
+``alu_req_ready`` is high.
 
 The following bounds hold and are checked by assertions:
 
@@ -880,13 +930,21 @@ The following bounds hold and are checked by assertions:
   selected no later than cycle *t* + 16.
 * When a load or SFU result written in cycle *t* clears the last long-latency
   dependency of a pending warp's head, that warp is in the active pool and can
-  be selected in cycle *t* + 4 at the latest. This holds when a free active
-  slot is left for it by the candidates ranked ahead of it.
+  be selected in cycle *t* + 4 at the latest when an active slot of its
+  scheduler is free for it. A slot is free for it when, in one of the cycles
+  *t* + 1 to *t* + 3, the free slots of the scheduler outnumber the candidates
+  ranked ahead of it and at most one candidate ranks ahead. In those cycles
+  only warps woken up to 3 cycles earlier, and older warps woken in the same
+  cycle, rank ahead of it (section 9.1).
 
 The first two bounds hold when ``CTRL.ISSUE_EN`` stays 1 and the pipe of the
-head instruction is not saturated in any cycle of the window. A saturated SFU
-or LSU spreads its warps over a longer wait, which no scheduling rule can
-remove.
+head instruction is not saturated in any cycle of the window. A warp is also
+exempt while it waits behind an older SFU or LSU instruction (section 9.2),
+and the window starts again when that wait ends. The wait count does not run
+during such a wait, which outlasts a few cycles only while an older SFU or LSU
+instruction of the warp is held in its collector by a saturated pipe. A
+saturated SFU or LSU spreads its warps over a longer wait, which no scheduling
+rule can remove.
 
 10. Hazards and Ordering
 ========================
@@ -1210,11 +1268,10 @@ Counter                       Condition
                               another collector was granted the bank.
 ``STALL_COLLECTOR``           Some active warp is dependency-ready but lacks a
                               collector, an SFU or LSU quota place or a load
-                              tag.
+                              tag, or finds one reserved for another warp.
 ``STALL_SHORT``               Some active warp with a valid head waits on a
-                              pending ALU or compare result, or on an older SFU
-                              or LSU instruction of its own still in a
-                              collector while a follower is held.
+                              pending ALU or compare result, or behind an older
+                              SFU or LSU instruction of its own (section 9.2).
 ``STALL_LONG``                Some active warp waits on a pending load or SFU
                               result, or a warp leaves the active pool in this
                               cycle because of one.
@@ -1245,8 +1302,9 @@ Fault push and ``FAULT_POP`` write          The pop removes the head as it stood
                                             room for a push in the same cycle. A pop
                                             of an empty queue has no effect, and a
                                             record pushed in that cycle stays.
-Several warps ready to push a record        One record enters per cycle, lowest warp
-                                            slot first.
+Several warps ready to push a record        One record enters per cycle, the first
+                                            ready slot above the slot pushed last
+                                            (section 8.5).
 APB write to ``CTRL`` and the self-clear    The APB write wins. ``CNT_CLEAR`` is
 of ``CNT_CLEAR``                            never seen as 1.
 ``CNT_CLEAR`` and a counter increment       Clear wins, so the counter reads 0 in the
@@ -1285,6 +1343,10 @@ Both schedulers offer to the SFU or LSU     The oldest complete collector moves 
 (variant B)                                 the shared dispatch register first.
 Both schedulers want the last load tag      The favoured scheduler takes it (section
 (variant B)                                 9.2).
+Both schedulers claim the load tag          The favoured scheduler's warp takes it
+reservation (variant B)                     (section 9.3). The other warp takes no
+                                            tag until the reservation ends, and it
+                                            claims again if it still lacks one.
 Barrier release and a fault of a waiting    That warp is finished and halted, not
 warp                                        released. The others are released.
 Arrival of one warp and finish of another   Both count in the same update, and the
@@ -1298,6 +1360,9 @@ Wake, barrier-release and launch            Promoted in the order of section 9.1
 candidates for one free slot
 Taken branch and an outstanding fetch       The response is discarded when it
                                             arrives, and a new fetch follows it.
+Both schedulers empty a warp's buffer in    The scheduler favoured by a bit that
+one cycle (variant B)                       changes at every such meeting is
+                                            fetched first (section 3.5).
 Push into an empty queue and ``IRQ_EN``     ``irq`` rises two cycles after the push
 set                                         cycle.
 ==========================================  ==========================================
