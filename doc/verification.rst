@@ -102,6 +102,11 @@ Knob                     Fallback     Meaning
 ``apb_test``             0            Background register reads in traffic, with up
                                       to this many idle cycles between reads.
 ``fault_pop_start``      0            No record is popped before this cycle.
+``fault_pop_gap``        0            Idle cycles of the fault handler after each
+                                      pop.
+``lsu_stall_start``      0            First cycle, counted from the end of reset,
+                                      of a window with ``lsu_req_ready`` low.
+``lsu_stall_cycles``     0            Length of that window, 0 for none.
 ``reset_cycle``          0            Reset under traffic at this cycle.
 ``max_cycles``           1,000,000    Watchdog on the test length.
 ``idle_limit``           20,000       Watchdog on cycles without a trace event, at
@@ -167,14 +172,60 @@ Test                         Var.     Seeds  Covers
                                              and launch candidates (section 9.1).
 ``starvation_intermittent``  A, B     1      S5. Older warps hold the SFU quota, a
                                              younger warp starves (section 9.3).
+``lsu_stall_follower``       A, B     1      S6, S7. LSU stalled for 100 cycles with
+                                             a follower behind one warp's store,
+                                             another warp's store waiting and seven
+                                             ALU warps on the scheduler (sections
+                                             9.2, 9.4).
+``tag_reserve_both``         B        1      S8. Warps of both schedulers starve on
+                                             load tags (section 9.3).
+``tag_reserve_collector``    A, B     1      S9. ALU chains keep issuing while a
+                                             warp starves on a load tag.
+``reserve_halt``             A        1      S10. Load error on the warp that holds
+                                             the tag reservation.
+``wake_vs_aged``             A        1      S11. Load wakes meet freed slots with
+                                             aged candidates waiting (section 9.1).
+``aged_order``               A, B     1      S12. 32 warps, 300-cycle loads and 16
+                                             ALU instructions per load keep every
+                                             candidate aged.
+``record_push_order``        A, B     1      S13. A held record against a stream of
+                                             zero-mask launches into lower slots
+                                             with slow popping (section 8.5).
 ``apb_regs``                 A, B     1      Register reset values, access errors,
                                              counter control and the fault queue.
 ===========================  =======  =====  ========================================
 
-The four pool tests (``double_wake``, ``launch_half_choice``, ``aged_promotion``
-and ``starvation_intermittent``) fail when the situation they build never
-arose, because the bound they aim at was then not checked. The counts behind
-that decision are printed as ``POOL`` lines.
+The pool tests (``double_wake``, ``launch_half_choice``, ``aged_promotion``,
+``starvation_intermittent`` and the seven tests from ``lsu_stall_follower`` to
+``record_push_order``) fail when the situation they build never arose, because
+the rule they aim at was then not checked. The counts behind that decision are
+printed as ``POOL`` lines. The following table gives the situation each of the
+newer tests must reach at least once.
+
+===========================  ====================================================
+Test                         Situation counted
+===========================  ====================================================
+``lsu_stall_follower``       A cycle with the LSU saturated, an ALU follower held
+                             behind a store and another warp of the scheduler
+                             with a store selected or at its head (40 cycles at
+                             least).
+``tag_reserve_both``         A cycle in which a warp of each scheduler starves
+                             with a load at its head and no tag for it.
+``tag_reserve_collector``    A warp starving on a load tag while every collector
+                             of its scheduler is busy, and an ALU issue while a
+                             warp starves on a tag.
+``reserve_halt``             A load error on the starving warp with the largest
+                             wait count of its scheduler.
+``wake_vs_aged``             A judged wake with an aged candidate waiting.
+``aged_order``               A candidate reaching the aged limit.
+``record_push_order``        A zero-mask launch into a slot below a ready record
+                             while the fault queue is full.
+===========================  ====================================================
+
+The collector and pipe state behind these counts is kept from the trace and
+the request ports. An instruction is in a collector from its issue event until
+its warp and PC show on the request port of its pipe, which holds the
+dispatch register.
 
 The following table lists the random and flow tests.
 
@@ -239,10 +290,17 @@ Dependency-ready bound              An active warp dependency-ready in every cyc
                                     is selected within 16 cycles, unless the pipe
                                     of its head is saturated in the window.
 Wake bound                          Section 5.1.
-Aged order                          No candidate below the aged limit is promoted
-                                    while a candidate above it is left waiting.
-Aged limit                          The oldest aged candidate enters the active
-                                    pool within 3 cycles of a free slot.
+Aged order                          No candidate below the aged limit, other than
+                                    a wake candidate in its first cycles, is
+                                    promoted while a candidate above it is left
+                                    waiting.
+Aged limit                          The longest-waiting aged candidate enters the
+                                    active pool within 3 cycles of a free slot
+                                    that no fresh wake candidate wants.
+Aged passes                         Once a candidate is aged, no more promotions
+                                    pass it than there were candidates waiting
+                                    longer at that time.
+Record order                        Section 5.3.
 Launch slot                         Section 5.2.
 Fault queue                         Each head record read over APB equals the
                                     oldest record pushed on the trace, at most 8
@@ -267,12 +325,12 @@ last long-latency operand of a head, in a cycle in which the warp is not
 active, arms the bound. The warp must then show in ``warp_active`` no later
 than 4 cycles after the write.
 
-The bound applies only while a free active slot is left for the warp. In each
-of the three cycles after the write, the scheduler's free slots must exceed
-the candidates ranked ahead of the warp, and at most one candidate may rank
-ahead. A candidate ranks ahead when it is aged or when it is older and not
-known as a launch or barrier-release candidate. Otherwise the case is counted
-but not judged. Heads that are guarded, control, illegal or from a failed
+The bound applies only when a free active slot is left for the warp. In one of
+the three cycles after the write, the scheduler's free slots must exceed the
+candidates ranked ahead of the warp, with at most one ranked ahead. Only wake
+candidates in their first cycles as candidates rank ahead, when they became
+candidates no later than one cycle after the warp. Aged candidates never do.
+Otherwise the case is counted but not judged. Heads that are guarded, control, illegal or from a failed
 fetch pair, and warps whose last issue was a taken ``BAR``, are left out,
 because the shadow cannot decide their readiness.
 
@@ -296,6 +354,18 @@ fails. In variant A a launch fails when a lower slot is surely free. In
 variant B it fails when its half is surely fuller than the other half, when a
 lower slot of its half is surely free, or when it goes to the odd half on an
 exactly known tie.
+
+5.3 Record Order
+----------------
+
+A record is known to be ready when its warp was launched with a zero mask or
+its load failed, no load of the warp is outstanding and 16 cycles have passed
+since the record was made. A push fails when a known ready record sat in a
+slot between the slot pushed last and the pushed one, counting upward and
+wrapping from slot 31 to slot 0, and a known ready record fails when 31 other
+records are pushed ahead of it. Records of precise faults are pushed and
+checked against the model, but their making cycle is not on the trace, so
+they are not judged as skipped records.
 
 6. Cover Points
 ===============

@@ -473,7 +473,8 @@ static const char *const knob_names[] = {
     "idle_limit",          "done_ready_pct",      "launch_gap",
     "apb_test",            "fault_pop_start",     "reset_cycle",
     "target_ipc_pct",      "target_alu_busy_pct", "max_bank_stall_pct",
-    "target_min_warps",
+    "target_min_warps",    "lsu_stall_start",     "lsu_stall_cycles",
+    "fault_pop_gap",
 };
 
 #define NUM_KNOB_NAMES (int)(sizeof knob_names / sizeof knob_names[0])

@@ -15,6 +15,7 @@ module mws_tb_fault_service
     input  logic                irq_enable,
     input  logic                enable,
     input  int                  pop_start,
+    input  int                  pop_gap,
     input  int                  cycle,
     output int                  errors,
     output int                  pending,
@@ -101,6 +102,7 @@ module mws_tb_fault_service
         servicing = 1'b1;
         pop_and_check();
         servicing = 1'b0;
+        repeat (pop_gap) @(posedge clk);
       end
     end
   end

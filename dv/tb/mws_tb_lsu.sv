@@ -16,6 +16,8 @@ module mws_tb_lsu
     input int   ready_pct,
     input int   latency_min,
     input int   latency_max,
+    input int   stall_start,
+    input int   stall_cycles,
 
     input  logic                  lsu_req_valid,
     output logic                  lsu_req_ready,
@@ -44,12 +46,14 @@ module mws_tb_lsu
   mws_tb_rng rng;
   load_t     loads   [$];
   longint    cycle;
+  longint    run_cycle;
   longint    serial;
   longint    offered;
 
   initial begin
     rng           = new(SALT);
     cycle         = 0;
+    run_cycle     = 0;
     serial        = 0;
     offered       = -1;
     lsu_req_ready = 1'b1;
@@ -98,13 +102,19 @@ module mws_tb_lsu
     return due[rng.below(due.size())];
   endfunction
 
+  function automatic bit stalled(longint at);
+    return stall_cycles > 0 && at >= longint'(stall_start) &&
+        at < longint'(stall_start) + longint'(stall_cycles);
+  endfunction
+
   always @(posedge clk) begin
     int chosen;
 
     if (!rst_n) begin
       rng.reseed(seed ^ SALT);
       loads.delete();
-      offered = -1;
+      offered   = -1;
+      run_cycle = 0;
       lsu_req_ready <= 1'b1;
       lsu_rsp_valid <= 1'b0;
     end else begin
@@ -136,7 +146,9 @@ module mws_tb_lsu
         end
       end
 
-      lsu_req_ready <= rng.chance(ready_pct);
+      // Requests stall for a window counted from the end of reset
+      lsu_req_ready <= rng.chance(ready_pct) && !stalled(run_cycle + 1);
+      run_cycle++;
     end
     cycle++;
   end

@@ -18,18 +18,24 @@ module mws_tb_pool_check
     input  logic                [      WG_W-1:0] done_wg,
     input  logic                [ NUM_SCHED-1:0] alu_req_valid,
     input  logic                [ NUM_SCHED-1:0] alu_req_ready,
+    input  logic [NUM_SCHED-1:0][    WARP_W-1:0] alu_req_warp,
+    input  logic [NUM_SCHED-1:0][      PC_W-1:0] alu_req_pc,
     input  logic                                 sfu_req_valid,
     input  logic                                 sfu_req_ready,
+    input  logic                [    WARP_W-1:0] sfu_req_warp,
+    input  logic                [      PC_W-1:0] sfu_req_pc,
     input  logic                                 lsu_req_valid,
     input  logic                                 lsu_req_ready,
     input  logic                                 lsu_req_store,
     input  logic                [LOAD_TAG_W-1:0] lsu_req_tag,
     input  logic                [    WARP_W-1:0] lsu_req_warp,
+    input  logic                [      PC_W-1:0] lsu_req_pc,
     input  logic                                 lsu_rsp_valid,
     input  logic                                 lsu_rsp_ready,
     input  logic                [LOAD_TAG_W-1:0] lsu_rsp_tag,
     input  logic                                 lsu_rsp_error,
     input  logic                                 issue_enable,
+    input  logic                                 queue_full,
     output int                                   errors
 );
 
@@ -40,6 +46,22 @@ module mws_tb_pool_check
   // lead the scheduler's own age count by a cycle, so both sides get margin.
   localparam int unsigned AGE_MARGIN = 2;
   localparam int unsigned AGED_SLACK = 3;
+
+  // A record is ready to push once its warp has drained. Zero-mask launches
+  // and failed loads with nothing else outstanding drain well inside this.
+  localparam int unsigned RECORD_SLACK = 16;
+
+  typedef enum int {
+    PIPE_ALU,
+    PIPE_SFU,
+    PIPE_LSU
+  } pipe_t;
+
+  typedef struct {
+    int unsigned pc;
+    pipe_t       pipe;
+    bit          follower;
+  } held_t;
 
   // ---------------------------------------------------------------------------
   // Instruction decode
@@ -147,10 +169,33 @@ module mws_tb_pool_check
   bit          wake_applies    [NUM_WARPS];
   int unsigned wake_start      [NUM_WARPS];
 
+  // Instructions selected and not yet in a dispatch register, so in a
+  // collector, as seen from the issue trace and the pipe request ports
+  held_t       held            [NUM_WARPS][$];
+  int unsigned wait_count      [NUM_WARPS];
+  bit          previous_dep_ready[NUM_WARPS];
+
+  // Aged candidates passed by later promotions
+  bit          aged_tracked    [NUM_WARPS];
+  int unsigned aged_ahead      [NUM_WARPS];
+  int unsigned aged_passes     [NUM_WARPS];
+
+  bit          wake_aged_seen  [NUM_WARPS];
+
+  // Records with a known making cycle
+  bit          record_known    [NUM_WARPS];
+  longint      record_born     [NUM_WARPS];
+  int unsigned records_passed  [NUM_WARPS];
+  int unsigned last_pushed;
+
   int unsigned tag_warp        [LOAD_TAGS];
   int unsigned tags_in_use;
   int unsigned launch_count;
   longint      cycle;
+
+  logic [NUM_SCHED-1:0] alu_holding;
+  logic                 sfu_holding;
+  logic                 lsu_holding;
 
   logic [NUM_WARPS-1:0] previous_active;
   logic [NUM_WARPS-1:0] previous_candidate;
@@ -171,6 +216,16 @@ module mws_tb_pool_check
   int unsigned compare_then_guard;
   int unsigned divergent_three_pipes;
   int unsigned elided_pending_source;
+  int unsigned follower_stalls;
+  int unsigned tag_starved_both;
+  int unsigned tag_starved_full;
+  int unsigned alu_issue_no_tag;
+  int unsigned reserve_halts;
+  int unsigned wake_aged_checked;
+  int unsigned aged_tracked_count;
+  int unsigned longest_candidate;
+  int unsigned record_bypasses;
+  int unsigned records_pushed;
 
   // Single-cycle cover strobes
   logic cover_double_wake_barrier;
@@ -203,6 +258,11 @@ module mws_tb_pool_check
     aged_wait[w]        = 0;
     wake_armed[w]       = 1'b0;
     last_was_compare[w] = 1'b0;
+    wait_count[w]       = 0;
+    aged_tracked[w]     = 1'b0;
+    record_known[w]     = 1'b0;
+    records_passed[w]   = 0;
+    held[w].delete();
     foreach (writes_pending[w][r]) writes_pending[w][r] = 0;
   endtask
 
@@ -210,6 +270,7 @@ module mws_tb_pool_check
     for (int w = 0; w < NUM_WARPS; w++) clear_warp(w);
     tags_in_use  = 0;
     launch_count = 0;
+    last_pushed  = NUM_WARPS - 1;
   endtask
 
   initial begin
@@ -229,8 +290,22 @@ module mws_tb_pool_check
     compare_then_guard    = 0;
     divergent_three_pipes = 0;
     elided_pending_source = 0;
+    follower_stalls       = 0;
+    tag_starved_both      = 0;
+    tag_starved_full      = 0;
+    alu_issue_no_tag      = 0;
+    reserve_halts         = 0;
+    wake_aged_checked     = 0;
+    aged_tracked_count    = 0;
+    longest_candidate     = 0;
+    record_bypasses       = 0;
+    records_pushed        = 0;
+    foreach (previous_dep_ready[w]) previous_dep_ready[w] = 1'b0;
     previous_active       = '0;
     previous_candidate    = '0;
+    alu_holding           = '0;
+    sfu_holding           = 1'b0;
+    lsu_holding           = 1'b0;
     foreach (previous_age[w]) previous_age[w] = 0;
     clear_all();
   end
@@ -265,17 +340,22 @@ module mws_tb_pool_check
     return trace.warp_candidate[w] && !trace.warp_active[w];
   endfunction
 
-  // Candidates that may be promoted before warp w: aged ones, and older ones
-  // that are not known launch or barrier-release candidates
+  // Candidates that may be promoted before a fresh wake: wake candidates woken
+  // up to three cycles earlier, and older ones woken in the same cycle. The
+  // trace candidate bit may lag by a cycle, so ties within it count as ahead.
+  // A warp released from a barrier is a wake candidate too when it waited on
+  // a load or SFU result since its last promotion, which the shadow does not
+  // tell apart, so every candidate that has run counts.
+  function automatic bit fresh_wake(int unsigned x, int unsigned age);
+    return !from_launch[x] && age <= WAKE_BOUND + AGE_MARGIN;
+  endfunction
+
   function automatic int unsigned ranked_ahead(int unsigned w);
     int unsigned count;
     count = 0;
     for (int x = 0; x < NUM_WARPS; x++) begin
       if (x == w || scheduler_of(x) != scheduler_of(w) || !is_candidate(x)) continue;
-      if (candidate_age[x] + AGE_MARGIN >= PROMOTE_AGE_LIMIT ||
-          (!from_launch[x] && !at_barrier[x] && launch_order[x] < launch_order[w])) begin
-        count++;
-      end
+      if (fresh_wake(x, candidate_age[x]) && candidate_age[x] + 1 >= candidate_age[w]) count++;
     end
     return count;
   endfunction
@@ -301,6 +381,75 @@ module mws_tb_pool_check
     return alu_req_valid[s] && !alu_req_ready[s];
   endfunction
 
+  function automatic bit tag_free_for(int unsigned s);
+    int unsigned tags_free;
+    tags_free = LOAD_TAGS - tags_in_use;
+    return tags_free >= ((NUM_SCHED > 1) ? 2 : 1);
+  endfunction
+
+  function automatic int unsigned collectors_held(int unsigned s);
+    int unsigned count;
+    count = 0;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      if (scheduler_of(w) == s) count += held[w].size();
+    end
+    return count;
+  endfunction
+
+  function automatic bit holds_pipe(int unsigned w, pipe_t pipe);
+    foreach (held[w][i]) if (held[w][i].pipe == pipe) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit holds_alu_follower(int unsigned w);
+    foreach (held[w][i]) if (held[w][i].follower && held[w][i].pipe == PIPE_ALU) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Dependency-ready, not ready, with a load at the head and no tag for it
+  function automatic bit starved_on_tag(int unsigned w);
+    if (!trace.warp_active[w] || !trace.warp_dep_ready[w] || trace.warp_ready[w]) return 1'b0;
+    if (wait_count[w] < STARVE_CYCLES || tag_free_for(scheduler_of(w))) return 1'b0;
+    return decode_at(head_pc[w]).load;
+  endfunction
+
+  // The starving warp a reservation would be made for
+  function automatic int longest_starving(int unsigned s);
+    int best;
+    best = -1;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      if (scheduler_of(w) != s || !trace.warp_active[w] || wait_count[w] < STARVE_CYCLES) continue;
+      if (!(trace.warp_dep_ready[w] || previous_dep_ready[w])) continue;
+      if (best < 0 || wait_count[w] > wait_count[best] ||
+          wait_count[w] == wait_count[best] && launch_order[w] < launch_order[best]) begin
+        best = w;
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic bit aged_waiting(int unsigned s);
+    for (int x = 0; x < NUM_WARPS; x++) begin
+      if (scheduler_of(x) == s && is_candidate(x) && candidate_age[x] + AGE_MARGIN >= PROMOTE_AGE_LIMIT)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Aged candidates go longest-waiting first, oldest on a tie
+  function automatic bit aged_before(int unsigned x, int unsigned y, int unsigned age_x,
+                                     int unsigned age_y);
+    return age_x > age_y || age_x == age_y && launch_order[x] < launch_order[y];
+  endfunction
+
+  function automatic bit fresh_wake_waiting(int unsigned s);
+    for (int x = 0; x < NUM_WARPS; x++) begin
+      if (scheduler_of(x) == s && previous_candidate[x] && fresh_wake(x, previous_age[x]))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Checks and shadow update, once per cycle
   // ---------------------------------------------------------------------------
@@ -323,6 +472,9 @@ module mws_tb_pool_check
 
     if (!trace.rst_n) begin
       clear_all();
+      alu_holding        = '0;
+      sfu_holding        = 1'b0;
+      lsu_holding        = 1'b0;
       previous_active    = '0;
       previous_candidate = '0;
     end else begin
@@ -356,7 +508,8 @@ module mws_tb_pool_check
           if (scheduler_of(w) != s) continue;
           if (previous_active[w]) active_before++;
           if (previous_candidate[w] && previous_age[w] >= PROMOTE_AGE_LIMIT + AGE_MARGIN &&
-              (oldest_aged < 0 || launch_order[w] < launch_order[oldest_aged])) begin
+              (oldest_aged < 0 ||
+               aged_before(w, oldest_aged, previous_age[w], previous_age[oldest_aged]))) begin
             oldest_aged = w;
           end
         end
@@ -373,7 +526,7 @@ module mws_tb_pool_check
               aged_barrier++;
               cover_aged_promotion = 1'b1;
             end
-          end else begin
+          end else if (!fresh_wake(x, previous_age[x])) begin
             for (int y = 0; y < NUM_WARPS; y++) begin
               if (scheduler_of(y) == s && previous_candidate[y] && !trace.warp_active[y] &&
                   previous_age[y] >= PROMOTE_AGE_LIMIT + AGE_MARGIN) begin
@@ -387,7 +540,8 @@ module mws_tb_pool_check
 
         for (int w = 0; w < NUM_WARPS; w++) begin
           if (scheduler_of(w) != s) continue;
-          if (w == oldest_aged && slot_was_free && !trace.warp_active[w]) begin
+          if (w == oldest_aged && slot_was_free && !trace.warp_active[w] && !fresh_wake_waiting(s))
+          begin
             aged_wait[w]++;
             if (aged_wait[w] > AGED_SLACK) begin
               fail($sformatf("aged candidate %0d not promoted into a free slot", w));
@@ -395,6 +549,68 @@ module mws_tb_pool_check
             end
           end else begin
             aged_wait[w] = 0;
+          end
+        end
+
+        // Promotions that pass a waiting aged candidate
+        for (int w = 0; w < NUM_WARPS; w++) begin
+          if (scheduler_of(w) != s || !aged_tracked[w] || trace.warp_active[w]) continue;
+          for (int x = 0; x < NUM_WARPS; x++) begin
+            if (x == w || scheduler_of(x) != s) continue;
+            if (!(trace.warp_active[x] && !previous_active[x] && previous_candidate[x])) continue;
+            if (fresh_wake(x, previous_age[x])) continue;
+            aged_passes[w]++;
+            if (aged_passes[w] == aged_ahead[w] + 1) begin
+              fail($sformatf("aged candidate %0d passed by %0d promotions, %0d candidates waited longer",
+                             w, aged_passes[w], aged_ahead[w]));
+            end
+          end
+        end
+      end
+
+      // -----------------------------------------------------------------------
+      // Wait counts and resource meetings
+      // -----------------------------------------------------------------------
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        if (!trace.warp_active[w] || issued_now[w]) wait_count[w] = 0;
+        else if (trace.warp_dep_ready[w] && issue_enable) wait_count[w]++;
+      end
+
+      // A follower held behind a stalled LSU while another warp of the
+      // scheduler has a load or store waiting, selected or not
+      for (int s = 0; s < NUM_SCHED; s++) begin
+        int follower;
+        bit other;
+        follower = -1;
+        other    = 1'b0;
+        for (int w = 0; w < NUM_WARPS; w++) begin
+          if (scheduler_of(w) == s && holds_alu_follower(w) && holds_pipe(w, PIPE_LSU)) follower = w;
+        end
+        for (int w = 0; w < NUM_WARPS; w++) begin
+          decoded_t head;
+          if (scheduler_of(w) != s || w == follower || !live[w]) continue;
+          head = decode_at(head_pc[w]);
+          if (holds_pipe(w, PIPE_LSU) || trace.warp_active[w] && (head.load || head.store)) other = 1'b1;
+        end
+        if (lsu_req_valid && !lsu_req_ready && follower >= 0 && other) follower_stalls++;
+      end
+
+      begin
+        bit starved[NUM_SCHED];
+        bit alu_waits;
+        foreach (starved[s]) starved[s] = 1'b0;
+        alu_waits = 1'b0;
+        for (int w = 0; w < NUM_WARPS; w++) begin
+          if (starved_on_tag(w)) begin
+            starved[scheduler_of(w)] = 1'b1;
+            if (collectors_held(scheduler_of(w)) >= COLL_PER_SCHED) tag_starved_full++;
+          end
+        end
+        if (NUM_SCHED > 1 && starved[0] && starved[NUM_SCHED-1]) tag_starved_both++;
+        for (int s = 0; s < NUM_SCHED; s++) begin
+          if (starved[s] && trace.issue_valid[s] && !trace.issue_elided[s] &&
+              decode_at(int'(trace.issue_pc[s])).alu) begin
+            alu_issue_no_tag++;
           end
         end
       end
@@ -444,18 +660,22 @@ module mws_tb_pool_check
         elapsed = cycle - longint'(wake_start[w]);
         if (trace.warp_active[w]) begin
           if (wake_applies[w]) wake_checked++;
+          if (wake_applies[w] && wake_aged_seen[w]) wake_aged_checked++;
           wake_armed[w] = 1'b0;
         end else if (!live[w]) begin
           wake_armed[w] = 1'b0;
         end else if (elapsed >= longint'(WAKE_BOUND)) begin
           if (wake_applies[w]) begin
-            fail($sformatf("warp %0d not active %0d cycles after its long-latency operand",
-                           w, WAKE_BOUND));
+            fail($sformatf("warp %0d not active %0d cycles after its long-latency operand with a slot free%s",
+                           w, WAKE_BOUND, wake_aged_seen[w] ? " and an aged candidate waiting" : ""));
+            wake_checked++;
+            if (wake_aged_seen[w]) wake_aged_checked++;
           end
           wake_armed[w] = 1'b0;
         end else begin
           ahead = ranked_ahead(w);
-          if (free_slots(scheduler_of(w)) <= ahead || ahead > 1) wake_applies[w] = 1'b0;
+          if (free_slots(scheduler_of(w)) > ahead && ahead <= 1) wake_applies[w] = 1'b1;
+          if (aged_waiting(scheduler_of(w))) wake_aged_seen[w] = 1'b1;
         end
       end
 
@@ -483,6 +703,33 @@ module mws_tb_pool_check
           divergent_three_pipes++;
           cover_divergent_three_pipes = 1'b1;
         end
+      end
+
+      // -----------------------------------------------------------------------
+      // Collector shadow: out at the dispatch register, in at selection
+      // -----------------------------------------------------------------------
+      for (int s = 0; s < NUM_SCHED; s++) begin
+        if (alu_req_valid[s] && !alu_holding[s])
+          leave_collector(int'(alu_req_warp[s]), int'(alu_req_pc[s]), PIPE_ALU);
+      end
+      if (sfu_req_valid && !sfu_holding) leave_collector(int'(sfu_req_warp), int'(sfu_req_pc), PIPE_SFU);
+      if (lsu_req_valid && !lsu_holding) leave_collector(int'(lsu_req_warp), int'(lsu_req_pc), PIPE_LSU);
+      alu_holding = alu_req_valid & ~alu_req_ready;
+      sfu_holding = sfu_req_valid && !sfu_req_ready;
+      lsu_holding = lsu_req_valid && !lsu_req_ready;
+
+      for (int s = 0; s < NUM_SCHED; s++) begin
+        int unsigned w;
+        decoded_t    d;
+        held_t       entry;
+        if (!trace.issue_valid[s] || trace.issue_elided[s]) continue;
+        w = int'(trace.issue_warp[s]);
+        d = decode_at(int'(trace.issue_pc[s]));
+        if (!d.legal || d.control) continue;
+        entry.pc       = int'(trace.issue_pc[s]);
+        entry.pipe     = d.sfu ? PIPE_SFU : (d.load || d.store) ? PIPE_LSU : PIPE_ALU;
+        entry.follower = holds_pipe(w, PIPE_SFU) || holds_pipe(w, PIPE_LSU);
+        held[w].push_back(entry);
       end
 
       // -----------------------------------------------------------------------
@@ -582,9 +829,10 @@ module mws_tb_pool_check
         if (!touched) continue;
 
         wake_events++;
-        wake_armed[w]   = 1'b1;
-        wake_applies[w] = 1'b1;
-        wake_start[w]   = int'(cycle);
+        wake_armed[w]     = 1'b1;
+        wake_applies[w]   = 1'b0;
+        wake_aged_seen[w] = aged_waiting(scheduler_of(w));
+        wake_start[w]     = int'(cycle);
         if (woken_sfu[w]) wakes_sfu[scheduler_of(w)]++;
         else wakes_load[scheduler_of(w)]++;
       end
@@ -606,9 +854,17 @@ module mws_tb_pool_check
       if (lsu_rsp_valid && lsu_rsp_ready) begin
         int unsigned w;
         w = tag_warp[lsu_rsp_tag];
+        if (lsu_rsp_error && live[w] && longest_starving(scheduler_of(w)) == int'(w) &&
+            !trace.warp_ready[w]) begin
+          reserve_halts++;
+        end
         if (tags_in_use > 0) tags_in_use--;
         if (loads_out[w] > 0) loads_out[w]--;
         if (lsu_rsp_error) begin
+          if (!record_due[w] && !record_known[w]) begin
+            record_known[w] = 1'b1;
+            record_born[w]  = cycle;
+          end
           live[w]       = 1'b0;
           record_due[w] = 1'b1;
           for (int r = 0; r < NUM_VREGS; r++) begin
@@ -621,8 +877,11 @@ module mws_tb_pool_check
         end
       end
       if (trace.fault_push) begin
-        live[trace.fault_rec.warp]       = 1'b0;
-        record_due[trace.fault_rec.warp] = 1'b0;
+        check_record_order(int'(trace.fault_rec.warp));
+        records_pushed++;
+        live[trace.fault_rec.warp]         = 1'b0;
+        record_due[trace.fault_rec.warp]   = 1'b0;
+        record_known[trace.fault_rec.warp] = 1'b0;
       end
 
       // -----------------------------------------------------------------------
@@ -636,6 +895,14 @@ module mws_tb_pool_check
       if (trace.launch_fire) begin
         int unsigned w;
         w = int'(trace.launch_warp);
+        if (queue_full && launch_mask == '0) begin
+          for (int y = 0; y < NUM_WARPS; y++) begin
+            if (y > w && record_ready(y)) begin
+              record_bypasses++;
+              break;
+            end
+          end
+        end
         clear_warp(w);
         launched[w]     = 1'b1;
         launch_order[w] = launch_count++;
@@ -643,17 +910,79 @@ module mws_tb_pool_check
         head_pc[w]      = int'(launch_pc);
         live[w]         = launch_mask != '0;
         record_due[w]   = launch_mask == '0;
+        record_known[w] = launch_mask == '0;
+        record_born[w]  = cycle;
         from_launch[w]  = 1'b1;
       end
 
       for (int w = 0; w < NUM_WARPS; w++) begin
         previous_age[w]  = candidate_age[w];
         candidate_age[w] = is_candidate(w) ? candidate_age[w] + 1 : 0;
+        if (candidate_age[w] > longest_candidate) longest_candidate = candidate_age[w];
+        if (candidate_age[w] == 0) aged_tracked[w] = 1'b0;
       end
+
+      // Candidates that waited longer when a candidate turns aged
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        if (candidate_age[w] != PROMOTE_AGE_LIMIT + AGE_MARGIN) continue;
+        aged_tracked[w] = 1'b1;
+        aged_passes[w]  = 0;
+        aged_ahead[w]   = 0;
+        aged_tracked_count++;
+        for (int x = 0; x < NUM_WARPS; x++) begin
+          if (x != w && scheduler_of(x) == scheduler_of(w) && is_candidate(x) &&
+              candidate_age[x] + AGE_MARGIN >= candidate_age[w]) begin
+            aged_ahead[w]++;
+          end
+        end
+      end
+      foreach (previous_dep_ready[w]) previous_dep_ready[w] = trace.warp_dep_ready[w];
       previous_active    = trace.warp_active;
       previous_candidate = trace.warp_candidate & ~trace.warp_active;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Collector shadow and fault records
+  // ---------------------------------------------------------------------------
+  task automatic leave_collector(int unsigned w, int unsigned pc, pipe_t pipe);
+    foreach (held[w][i]) begin
+      if (held[w][i].pc == pc && held[w][i].pipe == pipe) begin
+        held[w].delete(i);
+        return;
+      end
+    end
+  endtask
+
+  function automatic bit record_ready(int unsigned w);
+    return record_due[w] && record_known[w] && loads_out[w] == 0 &&
+        record_born[w] + longint'(RECORD_SLACK) < cycle;
+  endfunction
+
+  // The first ready slot above the slot pushed last goes next. Records whose
+  // making cycle the trace does not show (precise faults) are not judged as
+  // skipped ones.
+  task automatic check_record_order(int unsigned x);
+    for (int step = 1; step < NUM_WARPS; step++) begin
+      int unsigned y;
+      y = (last_pushed + step) % NUM_WARPS;
+      if (y == x) break;
+      if (record_ready(y)) begin
+        fail($sformatf("record of warp %0d pushed after slot %0d while slot %0d held a ready record from cycle %0d",
+                       x, last_pushed, y, record_born[y]));
+        break;
+      end
+    end
+    for (int y = 0; y < NUM_WARPS; y++) begin
+      if (y == x || !record_ready(y)) continue;
+      records_passed[y]++;
+      if (records_passed[y] == NUM_WARPS) begin
+        fail($sformatf("ready record of warp %0d from cycle %0d passed by %0d pushes", y,
+                       record_born[y], NUM_WARPS - 1));
+      end
+    end
+    last_pushed = x;
+  endtask
 
   // ---------------------------------------------------------------------------
   // Launch slot rules
@@ -745,6 +1074,12 @@ module mws_tb_pool_check
     $display("POOL forced half %0d, all demoted %0d, compare-guard %0d, divergent 3 pipes %0d, elided pending %0d",
              half_forced, all_demoted, compare_then_guard, divergent_three_pipes,
              elided_pending_source);
+    $display("POOL follower stalls %0d, tag starved both %0d with collectors full %0d, ALU issues %0d, reserve halts %0d",
+             follower_stalls, tag_starved_both, tag_starved_full, alu_issue_no_tag, reserve_halts);
+    $display("POOL wakes with aged candidates %0d, aged tracked %0d, longest candidate %0d cycles",
+             wake_aged_checked, aged_tracked_count, longest_candidate);
+    $display("POOL records pushed %0d, bypassed by low-slot launches %0d", records_pushed,
+             record_bypasses);
   endfunction
 
 endmodule

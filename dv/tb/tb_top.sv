@@ -216,6 +216,9 @@ module tb
   int          lsu_latency_min;
   int          lsu_latency_max;
   int          fault_pop_start;
+  int          fault_pop_gap;
+  int          lsu_stall_start;
+  int          lsu_stall_cycles;
   int          reset_cycle;
   int          target_ipc_pct;
   int          target_alu_busy_pct;
@@ -380,6 +383,8 @@ module tb
       .ready_pct    (lsu_ready_pct),
       .latency_min  (lsu_latency_min),
       .latency_max  (lsu_latency_max),
+      .stall_start  (lsu_stall_start),
+      .stall_cycles (lsu_stall_cycles),
       .lsu_req_valid(lsu_req_valid),
       .lsu_req_ready(lsu_req_ready),
       .lsu_req_store(lsu_req_store),
@@ -555,18 +560,24 @@ module tb
       .done_wg      (done_wg),
       .alu_req_valid(alu_req_valid),
       .alu_req_ready(alu_req_ready),
+      .alu_req_warp (alu_req_warp),
+      .alu_req_pc   (alu_req_pc),
       .sfu_req_valid(sfu_req_valid),
       .sfu_req_ready(sfu_req_ready),
+      .sfu_req_warp (sfu_req_warp),
+      .sfu_req_pc   (sfu_req_pc),
       .lsu_req_valid(lsu_req_valid),
       .lsu_req_ready(lsu_req_ready),
       .lsu_req_store(lsu_req_store),
       .lsu_req_tag  (lsu_req_tag),
       .lsu_req_warp (lsu_req_warp),
+      .lsu_req_pc   (lsu_req_pc),
       .lsu_rsp_valid(lsu_rsp_valid),
       .lsu_rsp_ready(lsu_rsp_ready),
       .lsu_rsp_tag  (lsu_rsp_tag),
       .lsu_rsp_error(lsu_rsp_error),
       .issue_enable (issue_enable),
+      .queue_full   (faults_pending >= FAULT_DEPTH),
       .errors       (pool_errors)
   );
 
@@ -579,6 +590,7 @@ module tb
       .irq_enable(irq_enable),
       .enable    (fault_enable),
       .pop_start (fault_pop_start),
+      .pop_gap   (fault_pop_gap),
       .cycle     (cycle),
       .errors    (fault_errors),
       .pending   (faults_pending),
@@ -668,6 +680,9 @@ module tb
     lsu_latency_min     = knob("lsu_latency_min", 2);
     lsu_latency_max     = knob("lsu_latency_max", pressure ? 60 : 20);
     fault_pop_start     = knob("fault_pop_start", 0);
+    fault_pop_gap       = knob("fault_pop_gap", 0);
+    lsu_stall_start     = knob("lsu_stall_start", 0);
+    lsu_stall_cycles    = knob("lsu_stall_cycles", 0);
     reset_cycle         = knob("reset_cycle", 0);
     target_ipc_pct      = knob("target_ipc_pct", 0);
     target_alu_busy_pct = knob("target_alu_busy_pct", 0);
@@ -695,6 +710,8 @@ module tb
              alu_ready_pct, sfu_ready_pct);
     $display("KNOBS lsu=%0d%% %0d..%0d max_cycles=%0d idle_limit=%0d apb_test=%0d", lsu_ready_pct,
              lsu_latency_min, lsu_latency_max, max_cycles, idle_limit, apb_test);
+    $display("KNOBS lsu_stall=%0d+%0d fault_pop=%0d+%0d", lsu_stall_start, lsu_stall_cycles,
+             fault_pop_start, fault_pop_gap);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1261,6 +1278,8 @@ module tb
   // ---------------------------------------------------------------------------
   // Directed pool tests fail when their situation never arose, because the
   // bound they target was then not checked at all.
+  localparam int unsigned LSU_STALL_MEETINGS = 40;
+
   task automatic check_scenario();
     case (test_name)
       "double_wake": begin
@@ -1279,6 +1298,35 @@ module tb
       "launch_half_choice": begin
         if (u_pool_check.half_forced == 0)
           tb_fail("no launch met one half full of draining warps");
+      end
+      "lsu_stall_follower": begin
+        if (u_pool_check.follower_stalls < LSU_STALL_MEETINGS)
+          tb_fail($sformatf("follower held behind a stalled store beside another warp's store in %0d cycles",
+                            u_pool_check.follower_stalls));
+      end
+      "tag_reserve_both": begin
+        if (u_pool_check.tag_starved_both == 0)
+          tb_fail("no cycle with a warp of each scheduler starving on a load tag");
+      end
+      "tag_reserve_collector": begin
+        if (u_pool_check.tag_starved_full == 0)
+          tb_fail("no warp starved on a load tag with every collector busy");
+        if (u_pool_check.alu_issue_no_tag == 0) tb_fail("no ALU issue while a warp starved on a tag");
+      end
+      "reserve_halt": begin
+        if (u_pool_check.reserve_halts == 0)
+          tb_fail("no load error on the longest-waiting starving warp");
+      end
+      "wake_vs_aged": begin
+        if (u_pool_check.wake_aged_checked == 0)
+          tb_fail("no wake met a free slot with an aged candidate waiting");
+      end
+      "aged_order": begin
+        if (u_pool_check.aged_tracked_count == 0) tb_fail("no candidate reached the aged limit");
+      end
+      "record_push_order": begin
+        if (u_pool_check.record_bypasses == 0)
+          tb_fail("no zero-mask launch below a waiting record with the queue full");
       end
       default: ;
     endcase
