@@ -459,6 +459,7 @@ module mws_tb_pool_check
     int unsigned wakes_sfu  [NUM_SCHED];
     int unsigned wakes_load [NUM_SCHED];
     bit          issued_now [NUM_WARPS];
+    bit          [NUM_VREGS-1:0] long_written [NUM_WARPS];
 
     cycle++;
     cover_double_wake_barrier   = 1'b0;
@@ -479,9 +480,10 @@ module mws_tb_pool_check
       previous_candidate = '0;
     end else begin
       foreach (issued_now[w]) begin
-        issued_now[w] = 1'b0;
-        woken_sfu[w]  = 1'b0;
-        released[w]   = 1'b0;
+        issued_now[w]   = 1'b0;
+        woken_sfu[w]    = 1'b0;
+        released[w]     = 1'b0;
+        long_written[w] = '0;
       end
       for (int s = 0; s < NUM_SCHED; s++) begin
         wakes_sfu[s]  = 0;
@@ -799,6 +801,7 @@ module mws_tb_pool_check
         if ((producer.sfu || producer.load) && long_pending[w][r] &&
             long_pc[w][r] == int'(trace.vwrite_pc[b])) begin
           long_pending[w][r] = 1'b0;
+          long_written[w][r] = 1'b1;
           released[w]        = 1'b1;
           if (producer.sfu) woken_sfu[w] = 1'b1;
         end
@@ -811,6 +814,9 @@ module mws_tb_pool_check
       // A write that clears the last long-latency operand of a pending warp's
       // head arms the wake bound. Heads the shadow cannot judge are left out:
       // guarded ones, control, illegal and fetch-error words, warps at a barrier.
+      // Only the long-latency write itself counts. A load result for another
+      // register can land beside an ALU write to a head source of a warp that
+      // has been a candidate for several cycles.
       for (int w = 0; w < NUM_WARPS; w++) begin
         decoded_t head;
         bit       touched;
@@ -822,6 +828,7 @@ module mws_tb_pool_check
         touched = 1'b0;
         for (int b = 0; b < $bits(trace.vwrite_valid); b++) begin
           if (trace.vwrite_valid[b] && int'(trace.vwrite_warp[b]) == w &&
+              long_written[w][trace.vwrite_reg[b]] &&
               uses_register(head, int'(trace.vwrite_reg[b]))) begin
             touched = 1'b1;
           end
