@@ -14,7 +14,7 @@ LINT_FILES     = -f rtl/mws_$(1).f -f rtl/mws_macro_model.f
 #   DECLFILENAME  interfaces and the macro model are named by their role, not their file
 LINT_WAIVERS  := -Wno-DECLFILENAME
 
-.PHONY: all lint elab test coverage formal synth pnr mutants mutants-draw model-selftest check-tools $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
+.PHONY: all lint elab test coverage formal synth pnr mutants mutants-prove mutants-draw model-selftest check-tools $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
 
 all: lint test elab
 
@@ -73,6 +73,11 @@ mutants: check-tools
 	  python3 dv/mutants/run.py --table $(MUTANTS_TABLE) --build $(BUILD)/mutants \
 	  --enabled dv/mutants/enabled_units.txt $(if $(IDS),--ids $(IDS)) \
 	  $(if $(RECORD),--record)
+
+# Equivalence proofs of the surviving mutants listed in dv/mutants/equivalence.txt
+# (about ten minutes each, not run in CI)
+mutants-prove:
+	python3 dv/mutants/prove_equivalent.py --build $(BUILD)/equivalence $(IDS)
 
 mutants-draw:
 	python3 dv/mutants/draw.py --table $(MUTANTS_TABLE) $(if $(COUNT),--count $(COUNT)) \

@@ -6,18 +6,30 @@
 """Prove a surviving mutant equivalent to the design with eqy.
 
 Each line of the proof list names a mutant id, the module whose outputs must
-match and the source files that build it. The mutant's line is changed in a
-scratch copy, as the mutant runner does, and eqy compares the original build
-(gold) with the mutated one (gate). Only a proof that eqy reports as passed
-counts; a time-out or any other end is a failure.
+match, any parameter overrides of that module (NAME=VALUE) and the source files
+that build it. An id may have several lines, one for each configuration, and
+every one must pass. The mutant's line is changed in a scratch copy, as the
+mutant runner does, and eqy compares the flattened original build (gold) with
+the mutated one (gate). Only a proof that eqy reports as passed counts; a
+time-out or any other end is a failure.
+
+A proof at a wrapper that masks a don't-care output needs the masked net
+inside the unit left unmatched, because it differs between gold and gate, and
+may need the mask and its qualifier kept in one partition. Such eqy sections
+([match *], [partition *]) are kept in proofs/<id>.eqy beside this script and
+are added to the generated configuration as they are. A [strategy sby] section
+there replaces the default one, for example to lower the depth of a proof
+whose partitions are large.
 """
 
 import argparse
 import csv
 import os
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
 
 def read_table(path):
@@ -34,10 +46,19 @@ def read_proofs(path):
             if not line:
                 continue
             fields = line.split()
-            if len(fields) < 3:
-                sys.exit(f"{path}:{number}: expected 'id module files...'")
-            proofs[fields[0]] = (fields[1], fields[2:])
+            params = [field for field in fields[2:] if "=" in field]
+            files = [field for field in fields[2:] if "=" not in field]
+            if len(fields) < 3 or not files:
+                sys.exit(f"{path}:{number}: expected 'id module [NAME=VALUE...] files...'")
+            proofs.setdefault(fields[0], []).append((fields[1], params, files))
     return proofs
+
+
+def read_extra(path):
+    if not os.path.exists(path):
+        return ""
+    with open(path, encoding="utf-8") as handle:
+        return handle.read()
 
 
 def mutate(row, source, target):
@@ -53,7 +74,8 @@ def mutate(row, source, target):
         handle.write("\n".join(lines))
 
 
-def prove(row, top, files, work, depth, timeout):
+def prove(row, proof, extra, work, depth, timeout, jobs):
+    top, params, files = proof
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     gold, gate = [], []
@@ -68,24 +90,35 @@ def prove(row, top, files, work, depth, timeout):
         gate.append("gate_" + base)
     if row["file"] not in files:
         sys.exit(f"{row['id']}: {row['file']} is not among the proof's files")
+    overrides = "".join(f" -G {param}" for param in params)
     config = os.path.join(work, "proof.eqy")
     with open(config, "w", encoding="utf-8") as handle:
-        handle.write("[gold]\n")
-        handle.write(f"read_slang {' '.join(gold)} --top {top} --unroll-limit 1000000\n")
-        handle.write(f"prep -top {top}\n\n")
-        handle.write("[gate]\n")
-        handle.write(f"read_slang {' '.join(gate)} --top {top} --unroll-limit 1000000\n")
-        handle.write(f"prep -top {top}\n\n")
-        handle.write("[strategy sby]\nuse sby\n")
-        handle.write(f"depth {depth}\nengine smtbmc yices\n")
+        # The wrapper's outputs are compared, not the unit's, so the unit is
+        # flattened into it. Purging drops the names of plain copies (bus
+        # signals driven straight from a port), which would each become a
+        # partition of their own.
+        for side, sources in (("gold", gold), ("gate", gate)):
+            handle.write(f"[{side}]\n")
+            handle.write(f"read_slang {' '.join(sources)} --top {top}{overrides}"
+                         " --unroll-limit 1000000\n")
+            handle.write(f"prep -flatten -top {top}\nopt_clean -purge\n\n")
+        if extra:
+            handle.write(extra.rstrip() + "\n\n")
+        if "[strategy sby]" not in extra:
+            handle.write("[strategy sby]\nuse sby\n")
+            handle.write(f"depth {depth}\nengine smtbmc yices\n")
+    # eqy runs its partitions through make and sby, so a time-out must end the
+    # whole process group, or those runs go on in the background.
+    process = subprocess.Popen(["eqy", "-j", str(jobs), "-f", "proof.eqy"], cwd=work,
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, start_new_session=True)
     try:
-        result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=work, timeout=timeout,
-                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True, check=False)
+        text, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
         return False, "time-out"
-    text = result.stdout
-    passed = result.returncode == 0 and "Successfully proved designs equivalent" in text
+    passed = process.returncode == 0 and "Successfully proved designs equivalent" in text
     return passed, text.strip().splitlines()[-1] if text.strip() else "no output"
 
 
@@ -93,9 +126,11 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--proofs", default="dv/mutants/equivalence.txt")
+    parser.add_argument("--extra", default="dv/mutants/proofs")
     parser.add_argument("--build", default="build/equivalence")
     parser.add_argument("--depth", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
 
@@ -108,11 +143,19 @@ def main():
     for mutant in ids:
         if mutant not in proofs or mutant not in table:
             sys.exit(f"{mutant}: no proof line or no table row")
-        top, files = proofs[mutant]
-        passed, last = prove(table[mutant], top, files,
-                             os.path.abspath(os.path.join(args.build, mutant)),
-                             args.depth, args.timeout)
-        print(f"{mutant} {'proved' if passed else 'NOT PROVED'} at {top}: {last}")
+        extra = read_extra(os.path.join(args.extra, f"{mutant}.eqy"))
+        passed = True
+        for index, proof in enumerate(proofs[mutant]):
+            name = mutant if len(proofs[mutant]) == 1 else f"{mutant}_{index + 1}"
+            start = time.monotonic()
+            result, last = prove(table[mutant], proof, extra,
+                                 os.path.abspath(os.path.join(args.build, name)),
+                                 args.depth, args.timeout, args.jobs)
+            setting = " ".join(proof[1])
+            print(f"{name} {'proved' if result else 'NOT PROVED'} at {proof[0]}"
+                  f"{' ' + setting if setting else ''} in {time.monotonic() - start:.0f} s: {last}",
+                  flush=True)
+            passed = passed and result
         failed += 0 if passed else 1
     print(f"{len(ids) - failed} passed, {failed} failed")
     return 1 if failed else 0
