@@ -187,16 +187,18 @@ test that covers it.
        another warp is dependency-ready for 100 cycles and never selected, so
        the 16-cycle bound fails.
      - Medium
-     - The issue bounds exempt a warp while an older SFU or LSU instruction of
-       it waits in a collector behind a saturated pipe.
+     - Waiting behind an older SFU or LSU instruction of the warp counts as a
+       dependency wait, so the wait count does not run and the bounds' window
+       starts again when it ends.
      - ``lsu_stall_follower``
    * - S8
      - Variant B with every load tag in use. A tag reservation of each
        scheduler that holds for both shuts out the other, so no load is ever
        selected again.
      - High
-     - One rule for both schedulers that cannot block itself, stated with the
-       meeting of two claimants in the collisions section.
+     - One tag reservation for the whole block. It passes to the next
+       claimant when it ends, and the favoured scheduler wins a claim made by
+       both in one cycle. The collisions section states the meeting.
      - ``tag_reserve_both``
    * - S9
      - A starving load warp that lacks both a collector and a tag reserves the

@@ -417,26 +417,24 @@ target is missed.
 8. Results
 ==========
 
-Results are measured by ``make test`` and entered here for a release. The
-following table gives the performance figures.
+The figures below were measured by ``make test`` on the simulator, seed 1
+unless stated, on the design as committed with this table. The following table
+gives the performance figures.
 
-=========================  ===========  ===========  ===========
-Test                       Target       Variant A    Variant B
-=========================  ===========  ===========  ===========
-``perf_conv``              0.9 / 1.7    not yet run  not yet run
-``perf_conv8``             0.9 / 1.7    not yet run  not yet run
-``perf_conv16``            0.9 / 1.7    not yet run  not yet run
-``perf_conv32``            0.9 / 1.7    not yet run  not yet run
-``perf_random_mix``        8 % maximum  not yet run  not yet run
-``random_loads``           85 %         not yet run  not yet run
-=========================  ===========  ===========  ===========
+=========================  ===========  ================  ================
+Test                       Target       Variant A         Variant B
+=========================  ===========  ================  ================
+``perf_conv``              0.9 / 1.7    0.968             1.833
+``perf_conv8``             0.9 / 1.7    0.953             1.711
+``perf_conv16``            0.9 / 1.7    0.955             1.820
+``perf_conv32``            0.9 / 1.7    0.965             1.775
+``perf_random_mix``        8 % maximum  1.3 to 1.5 %      0.7 to 1.5 %
+                                        (seeds 1 to 4)    (seeds 1 to 4)
+``random_loads``           85 %         91.5 %            85.8 %
+=========================  ===========  ================  ================
 
-The following table gives the pass counts of the suite.
-
-=========================  ===========  ===========
-Group                      Variant A    Variant B
-=========================  ===========  ===========
-Directed tests             not yet run  not yet run
-Random and flow tests      not yet run  not yet run
-Performance tests          not yet run  not yet run
-=========================  ===========  ===========
+Every test of the list passes except two, which the known-issues list of the
+repository names with their reasons: ``perf_conv`` and ``perf_conv32`` in
+variant B fail the 16-cycle dependency-ready check by one cycle in the opening
+load burst, while their instruction rates meet the target. Coverage and the
+mutant results are given by ``make coverage`` and ``make mutants``.
