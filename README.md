@@ -119,17 +119,21 @@ the 48-bit issue counters behind the select loop and on the fetch request
 outputs. In variant B it fails where one net drives the 64 write-mask pins of a
 macro, which layout buffers.
 
-Coverage (`make coverage`, Verilator, both variants merged) reached 99.8 % of
-the RTL's lines and branches in its last run. The collector proof (`make
-formal`) passes in full (PDR), with a bounded check to depth 24 and its covers.
+Coverage (`make coverage`, Verilator, both variants merged) reached 99.9 % of
+the RTL's lines (1342 of 1344) and 99.8 % of its branches (458 of 459), with
+two exclusions whose reasons are in `dv/coverage/exclusions.txt`, and every
+cover point of the test plan. The collector proof (`make formal`) passes in
+full by PDR, with a bounded check to depth 24 and its covers. Of the 30
+mutants of `make mutants`, 24 are killed by their tests, four survivors are
+proved equivalent with eqy (`make mutants-prove`) and two are waived with
+their reasons in `dv/mutants/waivers.txt`.
 
 
 ## Known issues
 
-Each line names the failing test or the missed target and its figure.
+Each line names the failing test or the missed target and its figure. The
+tests stay in the suite and are listed in `dv/known_issues.txt`.
 
-- `perf_conv` and `perf_conv32`, variant B, seed 1: two warps stay dependency-ready for 17 cycles, one over the 16-cycle bound, behind the LSU quota in the convolution's load burst. The IPC figures meet the target.
-- `perf_random_mix`, variant A, seed 4: a woken warp is not active 4 cycles after its load result, with a slot free and an aged candidate waiting (cycle 9877). Not yet triaged between the pool and its checker.
-- Timing: variant A meets 3.0 ns by 0.6 ps in the layout estimate of synthesis, and the path report before buffering fails by 241.9 ps on the 48-bit issue counters behind the select loop (see the synthesis table).
-- Layout, equivalence checking of netlists and netlist simulation have not been run, so the release checks of the requirements are not met yet.
-
+- `perf_conv` and `perf_conv32`, variant B, seed 1: two warps stay dependency-ready for 17 cycles, one over the 16-cycle bound, in the convolution's opening load burst. The load tag reservation passes from one starving load warp to the next while tags are free, so loads go one at a time between the schedulers. The instruction rates meet the target.
+- Timing: variant A meets 3.0 ns by only 0.6 ps in the layout estimate of synthesis, and the path report before buffering fails by 241.9 ps on the 48-bit issue counters behind the select loop.
+- Layout (`make pnr`), equivalence checking of the netlists, netlist simulation and the reduced-size or unit-by-unit layout that a design of this size needs have not been run, so the release checks of the requirements are not met yet.
