@@ -11,9 +11,8 @@ gate-nomatch /fault_bus\.push_(rec|valid)/
 [partition *]
 merge /launch_ready|launch_slot|start|start_warp|push_valid|push_rec|older|warp_rank|warp_wg|u_lifecycle\.(arrived|finished|free_now|push_after|record_[a-z]+|state)/
 
-# The merged partition holds most of the warp state, and its base case took
-# over 15 minutes at depth 4. Every register in it is matched, so one step of
-# induction is enough.
+# The merged partition holds most of the warp state. Its base case ran for
+# over 15 minutes at depth 4, and one step of induction already proves it.
 [strategy sby]
 use sby
 depth 1
