@@ -11,10 +11,12 @@ concrete cases through it and kept only faults they could show. A second
 review of the revised plan added cases S1 to S5. The block as built departs
 from the plan in a few places, so a third review by a reviewer who had no part
 in the design read the requirements, the plan and the as-built documents and
-added cases S6 to S15. Every fix below is part of the Malvasia-WS Interface
+added cases S6 to S15. A review of those fixes added S16 to S18, of which S16
+and S18 are still open. Every fix below is part of the Malvasia-WS Interface
 Specification and the Malvasia-WS Microarchitecture. The last column names the
 tests that cover each case. Every one of them is in the suite that ``make
-test`` runs, and they passed in the run recorded in the test plan.
+test`` runs, and they passed in the run recorded in the test plan, except
+where a row says the case is open.
 
 2. Findings
 ===========
@@ -248,3 +250,28 @@ test that covers it.
      - Low
      - Both documents were brought in line with the block.
      - Documents only
+   * - S16
+     - The LSU holds its request ready low while a busy SFU lets the SFU quota
+       fill the other two collectors of a scheduler. All four collectors then
+       wait on the two pipes, and an ALU warp that waits behind nothing waits
+       18 to 24 cycles, over the 16-cycle bound.
+     - Medium
+     - Open. The suggested fix caps the SFU and LSU places of a scheduler at
+       three together. It is listed as a known issue.
+     - No test yet
+   * - S17
+     - The wake bound did not exclude a warp that still waits at a barrier
+       when its load is written, so a checker written from the text fires.
+     - Low
+     - The bound applies to a warp that does not wait at a barrier.
+     - Specification only
+   * - S18
+     - A warp released from a barrier whose load returned during the wait
+       counts as a wake candidate, so at a release several such warps can
+       rank ahead of a warp woken in the same cycle and push it past the
+       4-cycle bound.
+     - Low
+     - Open. The suggested fix defines a wake candidate as one made a
+       candidate by a long-latency write and puts released warps in the
+       release class. It is listed as a known issue.
+     - No test yet

@@ -929,7 +929,8 @@ The following bounds hold and are checked by assertions:
 * An active warp that is dependency-ready in every cycle from *t* on is
   selected no later than cycle *t* + 16.
 * When a load or SFU result written in cycle *t* clears the last long-latency
-  dependency of a pending warp's head, that warp is in the active pool and can
+  dependency of the head of a pending warp that does not wait at a barrier,
+  that warp is in the active pool and can
   be selected in cycle *t* + 4 at the latest when an active slot of its
   scheduler is free for it. A slot is free for it when, in one of the cycles
   *t* + 1 to *t* + 3, the free slots of the scheduler outnumber the candidates

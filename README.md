@@ -135,5 +135,7 @@ Each line names the failing test or the missed target and its figure. The
 tests stay in the suite and are listed in `dv/known_issues.txt`.
 
 - `perf_conv` and `perf_conv32`, variant B, seed 1: two warps stay dependency-ready for 17 cycles, one over the 16-cycle bound, in the convolution's opening load burst. The load tag reservation passes from one starving load warp to the next while tags are free, so loads go one at a time between the schedulers. The instruction rates meet the target.
+- Open review case S16 (design review table): with the LSU stalled and the SFU busy, the SFU and LSU quotas can hold all four collectors of a scheduler, and an ALU warp can then wait 18 to 24 cycles, over the 16-cycle bound. No test covers it yet.
+- Open review case S18: a warp released from a barrier after its load returned ranks as a wake candidate, so several such warps can delay a warp woken in the same cycle past the 4-cycle bound. No test covers it yet.
 - Timing: variant A meets 3.0 ns by only 0.6 ps in the layout estimate of synthesis, and the path report before buffering fails by 241.9 ps on the 48-bit issue counters behind the select loop.
 - Layout (`make pnr`), equivalence checking of the netlists, netlist simulation and the reduced-size or unit-by-unit layout that a design of this size needs have not been run, so the release checks of the requirements are not met yet.
