@@ -41,6 +41,9 @@
  *   .poison_load ADDR                  loads of this word return an error
  *   .poison_fetch PC                   the instruction pair holding PC
  *                                      returns a fetch error
+ *   .include FILE                      the lines of FILE, a path relative
+ *                                      to the including case file, in place
+ *                                      of this line (one level only)
  */
 
 #include "mws_model.h"
@@ -883,11 +886,11 @@ int mws_asm_text(const char *text, const char *origin, int variant) {
   return as.failed != 0;
 }
 
-int mws_asm_file(const char *path, int variant) {
+static char *read_case(const char *path) {
   FILE *file = fopen(path, "rb");
   if (!file) {
     mws_error("cannot open case file %s", path);
-    return 1;
+    return NULL;
   }
   fseek(file, 0, SEEK_END);
   long size = ftell(file);
@@ -895,13 +898,13 @@ int mws_asm_file(const char *path, int variant) {
   if (size < 0 || size > (16L << 20)) {
     fclose(file);
     mws_error("case file %s has a bad size", path);
-    return 1;
+    return NULL;
   }
   char *text = (char *)malloc((size_t)size + 1);
   if (!text) {
     fclose(file);
     mws_error("out of memory");
-    return 1;
+    return NULL;
   }
   size_t got = fread(text, 1, (size_t)size, file);
   fclose(file);
@@ -909,9 +912,103 @@ int mws_asm_file(const char *path, int variant) {
   if (strlen(text) != got) {
     free(text);
     mws_error("case file %s contains a NUL byte", path);
+    return NULL;
+  }
+  return text;
+}
+
+// Included lines replace the .include line before assembly, so error line
+// numbers past that point count the expanded text.
+static char *expand_includes(const char *text, const char *path) {
+  size_t capacity = strlen(text) + 1;
+  size_t length   = 0;
+  char  *out      = (char *)malloc(capacity);
+  if (!out) {
+    mws_error("out of memory");
+    return NULL;
+  }
+
+  const char *slash = strrchr(path, '/');
+  size_t      dir   = slash ? (size_t)(slash - path + 1) : 0;
+  const char *line  = text;
+  while (*line) {
+    const char *end  = strchr(line, '\n');
+    size_t      size = end ? (size_t)(end - line + 1) : strlen(line);
+    const char *word = line;
+    while (word < line + size && (*word == ' ' || *word == '\t')) {
+      word++;
+    }
+
+    char       *inserted = NULL;
+    const char *piece    = line;
+    size_t      count    = size;
+    if (!strncmp(word, ".include", 8) && (word[8] == ' ' || word[8] == '\t')) {
+      const char *name = word + 8;
+      while (*name == ' ' || *name == '\t') {
+        name++;
+      }
+      size_t name_length = 0;
+      while (name + name_length < line + size && !isspace((unsigned char)name[name_length]) &&
+             name[name_length] != ';') {
+        name_length++;
+      }
+      char *target = (char *)malloc(dir + name_length + 1);
+      if (!target || name_length == 0) {
+        free(target);
+        free(out);
+        mws_error("bad .include in case file %s", path);
+        return NULL;
+      }
+      memcpy(target, path, dir);
+      memcpy(target + dir, name, name_length);
+      target[dir + name_length] = 0;
+      inserted = read_case(target);
+      free(target);
+      if (!inserted) {
+        free(out);
+        return NULL;
+      }
+      if (strstr(inserted, ".include")) {
+        free(inserted);
+        free(out);
+        mws_error("nested .include in case file %s", path);
+        return NULL;
+      }
+      piece = inserted;
+      count = strlen(inserted);
+    }
+
+    if (length + count + 1 > capacity) {
+      capacity = 2 * (length + count + 1);
+      char *grown = (char *)realloc(out, capacity);
+      if (!grown) {
+        free(inserted);
+        free(out);
+        mws_error("out of memory");
+        return NULL;
+      }
+      out = grown;
+    }
+    memcpy(out + length, piece, count);
+    length += count;
+    out[length] = 0;
+    free(inserted);
+    line += size;
+  }
+  return out;
+}
+
+int mws_asm_file(const char *path, int variant) {
+  char *text = read_case(path);
+  if (!text) {
     return 1;
   }
-  int status = mws_asm_text(text, path, variant);
+  char *expanded = expand_includes(text, path);
   free(text);
+  if (!expanded) {
+    return 1;
+  }
+  int status = mws_asm_text(expanded, path, variant);
+  free(expanded);
   return status;
 }
