@@ -23,7 +23,6 @@ whose partitions are large.
 """
 
 import argparse
-import csv
 import os
 import shutil
 import signal
@@ -31,11 +30,13 @@ import subprocess
 import sys
 import time
 
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from draw import read_table as read_rows  # noqa: E402
+from run import find_line  # noqa: E402
+
 
 def read_table(path):
-    with open(path, encoding="utf-8") as handle:
-        lines = [line for line in handle if not line.startswith("#")]
-    return {row["id"]: row for row in csv.DictReader(lines, delimiter="\t")}
+    return {row["id"]: row for row in read_rows(path)}
 
 
 def read_proofs(path):
@@ -64,10 +65,9 @@ def read_extra(path):
 def mutate(row, source, target):
     with open(source, encoding="utf-8") as handle:
         lines = handle.read().split("\n")
-    hits = [i for i, line in enumerate(lines) if line.strip() == row["old"].strip()]
-    if not hits:
+    index = find_line(lines, row)
+    if index is None:
         sys.exit(f"{row['id']}: the old text is gone from {row['file']}")
-    index = min(hits, key=lambda i: abs(i - (int(row["line"]) - 1)))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"].strip()
     with open(target, "w", encoding="utf-8") as handle:
