@@ -1,0 +1,142 @@
+# =============================================================================
+# testbench.py
+# Test lists, unit testbenches and simulator runs
+# =============================================================================
+
+import glob
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import time
+
+VARIANT_INDEX = {"a": "0", "b": "1"}
+
+
+# -----------------------------------------------------------------------------
+# Lists
+# -----------------------------------------------------------------------------
+# A list whose last field is free text (split > 0) keeps a '#' inside that
+# text, so only whole-line comments are dropped from it.
+def read_rows(path, least, usage, split=-1):
+    if not os.path.exists(path):
+        sys.exit(f"{path} is missing")
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.strip() if split > 0 else raw.split("#", 1)[0].strip()
+            if line and not line.startswith("#"):
+                fields = line.split(None, split)
+                if len(fields) < least:
+                    sys.exit(f"{path}:{number}: expected '{usage}'")
+                yield number, fields
+
+
+def read_list(path, prefix=""):
+    """(test, variant, seed, flags) for each run of a top-level or unit list."""
+    entries = []
+    for number, (name, variants, seeds, *flags) in read_rows(
+            path, 3, "test variants seeds [flags]"):
+        for variant in variants.lower().split(","):
+            if variant not in VARIANT_INDEX:
+                sys.exit(f"{path}:{number}: unknown variant '{variant}'")
+            for seed in seeds.split(","):
+                if not seed.isdigit():
+                    sys.exit(f"{path}:{number}: bad seed '{seed}'")
+                entries.append((prefix + name, variant, seed, flags))
+    return entries
+
+
+def read_known(path):
+    if not os.path.exists(path):
+        return set()
+    return {tuple(fields[:3])
+            for _, fields in read_rows(path, 4, "test variant seed reason", 3)}
+
+
+def is_known(known, test, variant, seed):
+    return (test, variant, seed) in known or (test, variant, "*") in known
+
+
+# -----------------------------------------------------------------------------
+# Commands
+# -----------------------------------------------------------------------------
+def unit_bench(name, root="."):
+    """File list and top of a unit testbench, relative to root."""
+    folder = os.path.join(root, "dv/unit", name)
+    lists = sorted(glob.glob(os.path.join(folder, "*.f")))
+    benches = sorted(glob.glob(os.path.join(folder, "tb_*.sv")))
+    if len(lists) != 1 or len(benches) != 1:
+        sys.exit(f"unit testbench {name} needs one file list and one tb_*.sv")
+    return os.path.relpath(lists[0], root), os.path.basename(benches[0])[:-3]
+
+
+def templates(entries):
+    """Simulator command templates of the make include, for these runs."""
+    names = {"MWS_UNIT_SIM_CMD" if e[0].startswith("unit:") else "MWS_SIM_CMD"
+             for e in entries}
+    for name in sorted(names):
+        if not os.environ.get(name):
+            sys.exit(f"{name} is not set: run this through make")
+    return {name: os.environ.get(name, "") for name in
+            ("MWS_SIM_CMD", "MWS_UNIT_SIM_CMD", "MWS_SIM_RANDOM_INIT")}
+
+
+def command(entry, commands, root="."):
+    test, variant, seed, flags = entry
+    if test.startswith("unit:"):
+        files, top = unit_bench(test[5:], root)
+        text = commands["MWS_UNIT_SIM_CMD"].replace("{files}", files).replace("{top}", top)
+        return text.replace("{seed}", seed).replace("{params}", " ".join(flags))
+    text = commands["MWS_SIM_CMD"]
+    if "random_state" in flags:
+        text += " " + commands["MWS_SIM_RANDOM_INIT"]
+    return (text.replace("{variant_index}", VARIANT_INDEX[variant])
+            .replace("{variant}", variant).replace("{test}", test)
+            .replace("{seed}", seed).replace("{plusargs}", ""))
+
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+# A time-out ends the whole process group, because a simulator leaves its
+# compile and run children behind otherwise.
+def run(arguments, log, timeout, cwd=None):
+    """Exit code (None on a time-out), seconds taken and the log text."""
+    start = time.monotonic()
+    with open(log, "w", encoding="utf-8") as out:
+        process = subprocess.Popen(arguments, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+    with open(log, encoding="utf-8", errors="replace") as handle:
+        return code, time.monotonic() - start, handle.read()
+
+
+def simulate(entry, commands, log, timeout, root="."):
+    return run(shlex.split(command(entry, commands, root)), log, timeout, cwd=root)
+
+
+def unit_summary(text):
+    """Passed and failed counts of a unit testbench, or None without its summary."""
+    found = re.search(r"^(\d+) passed, (\d+) failed", text, re.M)
+    return (int(found.group(1)), int(found.group(2))) if found else None
+
+
+def top_results(test, seed, text):
+    """PASS and FAIL lines of a top-level test run."""
+    return set(re.findall(rf"^TEST {re.escape(test)} seed {seed}: (PASS|FAIL)\b", text, re.M))
+
+
+def passed(entry, code, text):
+    if code != 0:
+        return False
+    if entry[0].startswith("unit:"):
+        summary = unit_summary(text)
+        return summary is not None and summary[0] > 0 and summary[1] == 0
+    return "PASS" in top_results(entry[0], entry[2], text)
