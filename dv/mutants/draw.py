@@ -7,6 +7,7 @@
 import argparse
 import glob
 import hashlib
+import itertools
 import os
 import re
 import subprocess
@@ -14,38 +15,54 @@ import sys
 import tempfile
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
-from run_tests import read_list  # noqa: E402
+from testbench import read_list  # noqa: E402
 
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "status"]
-
 HEADER = """\
 # Deliberate test faults for mutation testing. Each row is one fault that is
 # applied to a scratch copy of the RTL, never to the repository, and run
 # against the test named in the row. The lines were drawn with shuf from the
 # seed file named below, and later draws only append rows.
 """
+OPERATORS = ["invert_condition", "and_to_or", "or_to_and", "eq_to_ne", "ne_to_eq",
+             "relational_boundary", "increment_sign", "drop_increment", "swap_constant",
+             "drop_or_term", "drop_and_term", "force_low", "off_by_one_index", "drop_invert",
+             "bitwise_swap", "add_sub_swap"]
 
 # -----------------------------------------------------------------------------
-# Units
+# Units and tests
 # -----------------------------------------------------------------------------
-UNITS = {
-    "front":       ["mws_fetch", "mws_decode", "mws_ibuffer", "mws_predicate"],
-    "scoreboard":  ["mws_scoreboard"],
-    "pool":        ["mws_pool", "mws_pool_sched"],
-    "issue":       ["mws_issue", "mws_issue_sched"],
-    "opc":         ["mws_opc", "mws_opc_core"],
-    "rf":          ["mws_rf", "mws_rf_bank"],
-    "dispatch":    ["mws_dispatch", "mws_load_tags"],
-    "writeback":   ["mws_writeback", "mws_write_arbiter"],
-    "lifecycle":   ["mws_lifecycle"],
-    "fault_queue": ["mws_fault_queue"],
-    "csr":         ["mws_csr"],
-}
+SOURCES = ["rtl/core/*.sv", "rtl/ram/mws_rf*.sv"]
+UNITS = {"front": "fetch decode ibuffer predicate", "scoreboard": "scoreboard",
+         "pool": "pool pool_sched", "issue": "issue issue_sched", "opc": "opc opc_core",
+         "rf": "rf rf_bank", "dispatch": "dispatch load_tags",
+         "writeback": "writeback write_arbiter", "lifecycle": "lifecycle",
+         "fault_queue": "fault_queue", "csr": "csr"}
+UNIT_OF = {f"mws_{stem}": unit for unit, stems in UNITS.items() for stem in stems.split()}
 
-SOURCE_GLOBS = ["rtl/core/*.sv", "rtl/ram/mws_rf*.sv"]
+# Rows outside a unit testbench take the test of the first pattern of their
+# unit that matches the file and line
+TOP_TESTS = {}
+for unit, *entries in (line.split() for line in r"""
+csr          issue_en|enable=issue_enable  .=apb_regs
+fault_queue  full|ready|count=fault_queue_full  .=random_faults
+dispatch     tag|load_tags=tags_exhausted  load|lsu=random_loads  .=random_dense
+lifecycle    barrier|bar\b=barrier_store_order  exit|outstanding=exit_loads_outstanding
+lifecycle    fault|halt=random_faults  rst|reset=reset_mid  .=random_mix
+front        error|err\b=fetch_error  illegal=illegal_opcode  predicate|guard|pred=cmp_guard
+front        .=random_dense
+writeback    fwd|forward=forward_full_partial  chain|acc=accumulate_chain
+writeback    load|ld=random_loads  .=random_dense
+rf           bank|group=bank_collision  .=random_mix
+opc          .=bank_collision
+scoreboard   .=dep_pair
+pool         .=random_mix
+issue        .=random_mix""".strip().split("\n")):
+    TOP_TESTS.setdefault(unit, []).extend(entry.split("=") for entry in entries)
+SECOND_SCHED = re.compile(r"NUM_SCHED|SCHED|sched|\[1\]|second|half", re.I)
 
 # -----------------------------------------------------------------------------
-# Tokens
+# Statements
 # -----------------------------------------------------------------------------
 TOKEN = re.compile(r"""
     (?P<num>\d*'[sS]?[bBoOdDhH][0-9a-fA-FxXzZ_?]+|'[01xXzZ](?![\w(])|\d[\d_]*)
@@ -54,129 +71,101 @@ TOKEN = re.compile(r"""
            |[-+*/%&|^~!<>=?:()\[\]{},.;'\#@])
   | (?P<ws>\s+)
 """, re.X)
+OPEN, CLOSE = "([{", ")]}"
 
-OPERAND_END = {")", "]", "}"}
-OPEN = {"(": ")", "[": "]", "{": "}"}
-ONE = re.compile(r"^(1|\d*'[dDbBhH]0*1)$")
-
-
-def tokenize(text):
-    tokens = []
-    pos = 0
-    while pos < len(text):
-        match = TOKEN.match(text, pos)
-        if not match:
-            return None
-        if match.lastgroup != "ws":
-            tokens.append((match.lastgroup, match.group(), match.start(), match.end()))
-        pos = match.end()
-    return tokens
-
-
-def is_operand_end(token):
-    return token[0] in ("num", "id") or token[1] in OPERAND_END
-
-
-def splice(text, start, end, replacement):
-    return text[:start] + replacement + text[end:]
-
-
-# -----------------------------------------------------------------------------
-# Statement shapes
-# -----------------------------------------------------------------------------
 # Only complete one-line statements are candidates: an if condition, an
-# assignment (possibly behind else, a case label or a one-line if) or a return.
+# assignment (possibly behind else, a case label or a one-line if) or a return
 SKIP = re.compile(r"^(logic|wire|reg|bit|int|integer|localparam|parameter|typedef|input|output|"
                   r"inout|module|endmodule|import|function|endfunction|task|endtask|genvar|"
                   r"always\w*|begin|end\w*|case|unique|priority|default\s*:\s*begin|for|"
                   r"generate|initial|assert|assume|cover|bind|mws_\w+|fakeregfile\w*|"
                   r"\.|\)|\(|/\*|\*)\b")
+IGNORE = re.compile(r"[\"\\]|\bbegin\s*:|\$(display|error|fatal|warning|info|finish|stop)|"
+                    r"^(end\s+)?(else\s+)?if\s*\(\s*!?\s*rst_n\s*\)\s*(begin)?$")
 IF_HEAD = re.compile(r"^(end\s+)?(else\s+)?if\s*\(")
-ELSE_HEAD = re.compile(r"^(end\s+)?else\s+(?!if\b)")
-LABEL_HEAD = re.compile(r"^(default|[\w']+(\s*,\s*[\w']+)*)\s*:\s+(?!begin)")
+HEADS = [re.compile(r"^(end\s+)?else\s+(?!if\b)"),
+         re.compile(r"^(default|[\w']+(\s*,\s*[\w']+)*)\s*:\s+(?!begin)")]
 
 
-def match_close(tokens, index):
-    depth = 0
-    for position in range(index, len(tokens)):
-        text = tokens[position][1]
-        if text in OPEN:
-            depth += 1
-        elif text in OPEN.values():
-            depth -= 1
-            if depth == 0:
-                return position
-    return None
-
-
-def parse_assignment(code, offset):
-    """Regions of 'lhs <= rhs;' or 'assign lhs = rhs;' starting at offset."""
-    body = code[offset:]
-    if not body.endswith(";") or body.count(";") != 1:
+def tokenize(text, offset=0):
+    """(kind, text, start, end) of each token, or None where a character is not one."""
+    found = list(TOKEN.finditer(text))
+    if "".join(match.group() for match in found) != text:
         return None
-    tokens = tokenize(body[:-1])
+    return [(m.lastgroup, m.group(), m.start() + offset, m.end() + offset) for m in found
+            if m.lastgroup != "ws"]
+
+
+def operand_end(token):
+    return token[0] in ("num", "id") or token[1] in CLOSE
+
+
+def groups(tokens):
+    """(opener, closer, member indices) of every bracket pair, then of the whole."""
+    found, stack = [], [(None, [])]
+    for index, (_, text, _, _) in enumerate(tokens):
+        if text in CLOSE:
+            if len(stack) == 1:
+                return []
+            opener, members = stack.pop()
+            found.append((opener, index, members))
+        stack[-1][1].append(index)
+        if text in OPEN:
+            stack.append((index, []))
+    return found + [(None, len(tokens), stack[0][1])] if len(stack) == 1 else []
+
+
+def assignment(code, offset):
+    """Regions of 'lhs <= rhs;' or 'assign lhs = rhs;' from offset, and the lhs."""
+    body = code[offset:]
+    tokens = body.endswith(";") and body.count(";") == 1 and tokenize(body[:-1], offset)
     if not tokens:
         return None
-    start = 1 if tokens[0][1] == "assign" else 0
-    depth = 0
-    for position, token in enumerate(tokens):
-        if token[1] in OPEN:
-            depth += 1
-        elif token[1] in OPEN.values():
-            depth -= 1
-        elif depth == 0 and token[1] in ("=", "<="):
-            if position == start or position == len(tokens) - 1:
+    start, depth = int(tokens[0][1] == "assign"), 0
+    for position, (_, text, _, _) in enumerate(tokens):
+        depth += (text in OPEN) - (text in CLOSE)
+        if depth == 0 and text in ("=", "<="):
+            if position in (start, len(tokens) - 1):
                 return None
-            lhs = (offset + tokens[start][2], offset + tokens[position - 1][3], "lhs")
-            rhs = (offset + tokens[position + 1][2], offset + tokens[-1][3], "rhs")
-            lhs_text = code[lhs[0]:lhs[1]]
-            if not re.fullmatch(r"[\w.\[\]{}:+\-*, ']+", lhs_text):
+            lhs = code[tokens[start][2]:tokens[position - 1][3]]
+            if not re.fullmatch(r"[\w.\[\]{}:+\-*, ']+", lhs):
                 return None
-            return [lhs, rhs], lhs_text
+            return [(tokens[start][2], tokens[position - 1][3], "lhs"),
+                    (tokens[position + 1][2], tokens[-1][3], "rhs")], lhs
     return None
 
 
-def parse_statement(code):
-    """Regions (start, end, role) and the assigned name of one line of code."""
-    if not code or '"' in code or "\\" in code or re.search(r"\bbegin\s*:", code):
+def statement(code):
+    """Regions (start, end, role) of one line of code and its assigned name."""
+    if not code or IGNORE.search(code):
         return None
-    if re.search(r"\$(display|error|fatal|warning|info|finish|stop)", code):
-        return None
-    if re.fullmatch(r"(end\s+)?(else\s+)?if\s*\(\s*!?\s*rst_n\s*\)\s*(begin)?", code):
-        return None
-
-    head = IF_HEAD.match(code)
-    if head:
+    if IF_HEAD.match(code):
         tokens = tokenize(code)
         if not tokens:
             return None
-        open_index = next(i for i, t in enumerate(tokens) if t[1] == "(")
-        close_index = match_close(tokens, open_index)
-        if close_index is None or close_index == open_index + 1:
+        opener = next(i for i, t in enumerate(tokens) if t[1] == "(")
+        depths = itertools.accumulate((t[1] in OPEN) - (t[1] in CLOSE) for t in tokens[opener:])
+        closer = next((opener + i for i, depth in enumerate(depths) if depth == 0), None)
+        if closer is None or closer == opener + 1:
             return None
-        cond = (tokens[open_index][3], tokens[close_index][2], "cond")
-        rest = code[tokens[close_index][3]:].strip()
+        cond = (tokens[opener][3], tokens[closer][2], "cond")
+        rest = code[tokens[closer][3]:].strip()
         if rest in ("", "begin"):
             return [cond], None
-        rest_offset = code.index(rest, tokens[close_index][3])
-        parsed = parse_assignment(code, rest_offset)
-        if not parsed:
-            return None
-        return [cond] + parsed[0], parsed[1]
-
+        parsed = assignment(code, code.index(rest, tokens[closer][3]))
+        return parsed and ([cond] + parsed[0], parsed[1])
     if SKIP.match(code):
         return None
-    for pattern in (ELSE_HEAD, LABEL_HEAD):
-        head = pattern.match(code)
-        if head:
-            return parse_assignment(code, head.end())
+    for head in HEADS:
+        if head.match(code):
+            return assignment(code, head.match(code).end())
     if code.startswith("return ") and code.endswith(";"):
         return [(7, len(code) - 1, "rhs")], None
-    return parse_assignment(code, 0)
+    return assignment(code, 0)
 
 
 # -----------------------------------------------------------------------------
-# Class of a line
+# Class and operators
 # -----------------------------------------------------------------------------
 DATA_STRONG = re.compile(r"(data|rec|mask|payload|operand|result|value|addr|row|tag|lane|imm|"
                          r"word|bits|pc|field|info|code|(_reg|_op|_dst|_src|warp|_id|_wg|index)"
@@ -187,7 +176,19 @@ CONTROL = re.compile(r"(valid|ready|_en$|^en$|enable|stall|busy|full|empty|count
                      r"age|older|prio|order|free|open|close|race|block|allow|avail|win|turn|"
                      r"hold|live|ready|running|barrier|exit|fault|err|retire|drain|need|ends|"
                      r"is_|any|use_|prefer|rotate|reserve|conflict|quota|limit|timer|able|total)", re.I)
+ENABLE = re.compile(r"(^|_)(en|enable|valid|ready|push|pop|start|fire|grant|req|take|we|wen|"
+                    r"ren|clr|clear|kill|flush|allow|hit|go)\d*(_[qdio])?$", re.I)
 LOGIC_OPS = {"==", "!=", "&&", "||", "<", ">", ">=", "?", "!"}
+SWAP = {"1'b0": "1'b1", "1'b1": "1'b0", "'0": "'1", "'1": "'0"}
+ANYWHERE = {"&&": ("and_to_or", "||"), "||": ("or_to_and", "&&"), "==": ("eq_to_ne", "!="),
+            "!=": ("ne_to_eq", "=="), **{old: ("swap_constant", new) for old, new in SWAP.items()}}
+BINARY = {"<": ("relational_boundary", "<="), "<=": ("relational_boundary", "<"),
+          ">": ("relational_boundary", ">="), ">=": ("relational_boundary", ">"),
+          "&": ("bitwise_swap", "|"), "|": ("bitwise_swap", "&")}
+ONE = re.compile(r"^(1|\d*'[dDbBhH]0*1)$")
+SELECT = (":", "+:", "-:")
+TERMS = [("drop_or_term", ("||", "|"), ("?",)),
+         ("drop_and_term", ("&&", "&"), ("?", "||", "|", "^", "~^"))]
 
 
 def leaf_name(lhs):
@@ -196,388 +197,207 @@ def leaf_name(lhs):
 
 
 def classify(code, regions, lhs):
+    name = leaf_name(lhs)
     if any(role == "cond" for _, _, role in regions):
         return "control"
-    name = leaf_name(lhs)
-    if name and DATA_STRONG.search(name):
+    if DATA_STRONG.search(name):
         return "data"
-    if name and CONTROL.search(name):
-        return "control"
-    rhs = [code[s:e] for s, e, role in regions if role == "rhs"]
-    tokens = tokenize(rhs[0]) if rhs else []
-    if tokens and any(t[1] in LOGIC_OPS for t in tokens):
-        return "control"
-    return "data"
-
-
-# -----------------------------------------------------------------------------
-# Operators
-# -----------------------------------------------------------------------------
-ENABLE = re.compile(r"(^|_)(en|enable|valid|ready|push|pop|start|fire|grant|req|take|we|wen|"
-                    r"ren|clr|clear|kill|flush|allow|hit|go)\d*(_[qdio])?$", re.I)
-SWAP = {"1'b0": "1'b1", "1'b1": "1'b0", "'0": "'1", "'1": "'0"}
-BOUNDARY = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}
-
-
-def region_tokens(code, region):
-    start, end, _ = region
-    tokens = tokenize(code[start:end]) or []
-    return [(kind, text, s + start, e + start) for kind, text, s, e in tokens]
-
-
-def groups(tokens):
-    """Token lists of each nesting level: the region itself and every bracket pair."""
-    found = []
-    stack = [(None, [])]
-    for index, token in enumerate(tokens):
-        if token[1] in OPEN:
-            stack[-1][1].append(index)
-            stack.append((index, []))
-        elif token[1] in OPEN.values():
-            if len(stack) == 1:
-                return []
-            opener, members = stack.pop()
-            found.append((opener, index, members))
-            stack[-1][1].append(index)
-        else:
-            stack[-1][1].append(index)
-    if len(stack) != 1:
-        return []
-    found.append((None, len(tokens), stack[0][1]))
-    return found
+    rhs = next((code[start:end] for start, end, role in regions if role == "rhs"), "")
+    logic = any(token[1] in LOGIC_OPS for token in tokenize(rhs) or [])
+    return "control" if CONTROL.search(name) or logic else "data"
 
 
 def signal_index(inner):
     """An index held in a signal, not a part-select, constant or bare loop index."""
-    if any(t[1] in (":", "+:", "-:") for t in inner):
+    if any(token[1] in SELECT for token in inner):
         return False
-    if len(inner) == 1 and (inner[0][0] == "num" or len(inner[0][1]) <= 2 or
-                            inner[0][1].isupper()):
-        return False
-    return True
+    return not (len(inner) == 1 and (inner[0][0] == "num" or len(inner[0][1]) <= 2 or
+                                     inner[0][1].isupper()))
 
 
-def term_drops(code, tokens, operators, blockers):
-    sites = []
-    for opener, closer, members in groups(tokens):
-        if opener is not None and tokens[opener][1] != "(":
-            continue
+def term_spans(tokens, pairs, operators, blockers):
+    """Spans that drop one term of a chain, at each level of parentheses."""
+    for opener, closer, members in pairs:
         level = [tokens[i][1] for i in members]
-        if "," in level or any(b in level for b in blockers):
+        if (opener is not None and tokens[opener][1] != "(" or "," in level or
+                any(blocker in level for blocker in blockers)):
             continue
         splits = [i for i in members
-                  if tokens[i][1] in operators and i > 0 and is_operand_end(tokens[i - 1])]
-        if not splits:
-            continue
-        first = opener + 1 if opener is not None else 0
-        last = closer - 1
-        bounds = [first] + [i + 1 for i in splits]
-        ends = [i - 1 for i in splits] + [last]
-        for term in range(len(bounds)):
-            if term == 0:
-                start, end = tokens[bounds[0]][2], tokens[bounds[1]][2]
-            else:
-                start, end = tokens[ends[term - 1]][3], tokens[ends[term]][3]
-            sites.append(splice(code, start, end, ""))
-    return sites
+                  if tokens[i][1] in operators and i > 0 and operand_end(tokens[i - 1])]
+        for number, split in enumerate(splits):
+            if number == 0:
+                yield tokens[0 if opener is None else opener + 1][2], tokens[split + 1][2]
+            last = splits[number + 1] - 1 if number + 1 < len(splits) else closer - 1
+            yield tokens[split - 1][3], tokens[last][3]
 
 
+# The order of the mutated lines of one operator feeds the draw, so the regions
+# are walked in order (condition, left side, right side), as are their tokens.
 def mutations(code, regions, lhs):
-    """Every operator that applies to the line, with its mutated lines."""
+    """Mutated lines of one statement, by operator."""
     found = {}
 
-    def add(name, text):
-        if text != code:
-            found.setdefault(name, [])
-            if text not in found[name]:
-                found[name].append(text)
+    def add(name, start, end, text=""):
+        line = code[:start] + text + code[end:]
+        if line != code and line not in found.setdefault(name, []):
+            found[name].append(line)
 
-    for region in regions:
-        start, end, role = region
-        tokens = region_tokens(code, region)
-        if not tokens:
+    for start, end, role in regions:
+        tokens = tokenize(code[start:end], start) or []
+        pairs = groups(tokens)
+        for opener, closer, _ in pairs:
+            if (opener is not None and tokens[opener][1] == "[" and closer - opener >= 2 and
+                    signal_index(tokens[opener + 1:closer]) and
+                    (role == "lhs" or opener > 0 and operand_end(tokens[opener - 1]))):
+                add("off_by_one_index", tokens[closer - 1][3], tokens[closer - 1][3], " + 1")
+        if not tokens or role == "lhs":
             continue
-
-        if role == "lhs":
-            for opener, closer, _ in groups(tokens):
-                if opener is None or tokens[opener][1] != "[" or closer - opener < 2:
-                    continue
-                inner = tokens[opener + 1:closer]
-                if signal_index(inner):
-                    add("off_by_one_index", splice(code, inner[-1][3], inner[-1][3], " + 1"))
-            continue
-
         if role == "cond":
-            add("invert_condition", splice(code, start, end, f"!({code[start:end]})"))
-            if len(tokens) <= 6 and ENABLE.search(leaf_name(code[start:end])) and \
-                    tokens[0][1] != "!":
-                add("force_low", splice(code, start, end, "1'b0"))
+            add("invert_condition", start, end, f"!({code[start:end]})")
+            if (len(tokens) <= 6 and ENABLE.search(leaf_name(code[start:end])) and
+                    tokens[0][1] != "!"):
+                add("force_low", start, end, "1'b0")
 
-        selects = set()
-        for opener, closer, members in groups(tokens):
-            if opener is not None and tokens[opener][1] == "[" and \
-                    any(tokens[i][1] in (":", "+:", "-:") for i in members):
-                selects.update(range(opener, closer))
-
-        for index, (kind, text, s, e) in enumerate(tokens):
+        selects = {i for opener, closer, members in pairs
+                   if opener is not None and tokens[opener][1] == "["
+                   and any(tokens[m][1] in SELECT for m in members) for i in range(opener, closer)}
+        for index, (_, text, left, right) in enumerate(tokens):
             before = tokens[index - 1] if index > 0 else None
             after = tokens[index + 1] if index + 1 < len(tokens) else None
-            binary = before is not None and is_operand_end(before)
-            if text == "&&":
-                add("and_to_or", splice(code, s, e, "||"))
-            elif text == "||":
-                add("or_to_and", splice(code, s, e, "&&"))
-            elif text == "==":
-                add("eq_to_ne", splice(code, s, e, "!="))
-            elif text == "!=":
-                add("ne_to_eq", splice(code, s, e, "=="))
-            elif text in BOUNDARY and binary:
-                add("relational_boundary", splice(code, s, e, BOUNDARY[text]))
-            elif text in SWAP:
-                add("swap_constant", splice(code, s, e, SWAP[text]))
+            binary = before is not None and operand_end(before)
+            if text in ANYWHERE:
+                add(ANYWHERE[text][0], left, right, ANYWHERE[text][1])
+            elif text in BINARY and binary:
+                add(BINARY[text][0], left, right, BINARY[text][1])
             elif text in ("!", "~") and after is not None:
-                add("drop_invert", splice(code, s, after[2], ""))
-            elif text in ("&", "|") and binary:
-                add("bitwise_swap", splice(code, s, e, "|" if text == "&" else "&"))
+                add("drop_invert", left, after[2])
             elif text in ("+", "-") and binary and after is not None and index not in selects:
-                if ONE.match(after[1]):
-                    add("increment_sign", splice(code, s, e, "-" if text == "+" else "+"))
-                    if text == "+":
-                        add("drop_increment", splice(code, before[3], after[3], ""))
-                else:
-                    add("add_sub_swap", splice(code, s, e, "-" if text == "+" else "+"))
-
-        for text in term_drops(code, tokens, ("||", "|"), ("?",)):
-            add("drop_or_term", text)
-        for text in term_drops(code, tokens, ("&&", "&"), ("?", "||", "|", "^", "~^")):
-            add("drop_and_term", text)
-
-        for opener, closer, members in groups(tokens):
-            if opener is None or tokens[opener][1] != "[" or closer - opener < 2:
-                continue
-            if opener == 0 or not is_operand_end(tokens[opener - 1]):
-                continue
-            inner = tokens[opener + 1:closer]
-            if signal_index(inner):
-                add("off_by_one_index", splice(code, inner[-1][3], inner[-1][3], " + 1"))
+                flip = "-" if text == "+" else "+"
+                if not ONE.match(after[1]):
+                    add("add_sub_swap", left, right, flip)
+                    continue
+                add("increment_sign", left, right, flip)
+                if text == "+":
+                    add("drop_increment", before[3], after[3])
+        for name, operators, blockers in TERMS:
+            for span in term_spans(tokens, pairs, operators, blockers):
+                add(name, *span)
 
         if role == "rhs":
-            level = [tokens[i] for i in groups(tokens)[-1][2]]
-            marks = [t for t in level if t[1] == "?"]
+            level = [tokens[i] for i in pairs[-1][2]]
+            marks = [token for token in level if token[1] == "?"]
             if marks and level[0][1] != "?":
                 condition = code[start:marks[0][2]].rstrip()
-                add("invert_condition", splice(code, start, start + len(condition),
-                                               f"!({condition})"))
-            name = leaf_name(lhs)
-            if name and ENABLE.search(name) and code[start:end] not in SWAP:
-                add("force_low", splice(code, start, end, "'0"))
-
+                add("invert_condition", start, start + len(condition), f"!({condition})")
+            if ENABLE.search(leaf_name(lhs)) and code[start:end] not in SWAP:
+                add("force_low", start, end, "'0")
     return found
-
-
-OPERATORS = ["invert_condition", "and_to_or", "or_to_and", "eq_to_ne", "ne_to_eq",
-             "relational_boundary", "increment_sign", "drop_increment", "swap_constant",
-             "drop_or_term", "drop_and_term", "force_low", "off_by_one_index", "drop_invert",
-             "bitwise_swap", "add_sub_swap"]
-
-
-# -----------------------------------------------------------------------------
-# Candidate lines
-# -----------------------------------------------------------------------------
-def unit_of(path):
-    stem = os.path.splitext(os.path.basename(path))[0]
-    for unit, stems in UNITS.items():
-        if stem in stems:
-            return unit
-    return None
 
 
 def candidates(root):
     found = []
-    for pattern in SOURCE_GLOBS:
-        for path in sorted(glob.glob(os.path.join(root, pattern))):
-            relative = os.path.relpath(path, root)
-            unit = unit_of(relative)
-            if unit is None:
-                continue
-            in_comment = False
-            with open(path, encoding="utf-8") as handle:
-                for number, raw in enumerate(handle, 1):
-                    line = raw.rstrip("\n")
-                    if in_comment:
-                        in_comment = "*/" not in line
-                        continue
-                    if line.lstrip().startswith("/*"):
-                        in_comment = "*/" not in line
-                        continue
-                    if "\t" in line:
-                        continue
-                    stripped = line.strip()
-                    code = stripped.split("//", 1)[0].rstrip()
-                    comment = stripped[len(code):]
-                    parsed = parse_statement(code)
-                    if not parsed:
-                        continue
-                    regions, lhs = parsed
-                    options = mutations(code, regions, lhs)
-                    if not options:
-                        continue
-                    found.append({
-                        "unit": unit, "file": relative, "line": number,
-                        "class": classify(code, regions, lhs), "old": stripped,
-                        "options": {name: [text + comment for text in texts]
-                                    for name, texts in options.items()},
-                    })
+    for path in [p for pattern in SOURCES for p in sorted(glob.glob(os.path.join(root, pattern)))]:
+        unit = UNIT_OF.get(os.path.splitext(os.path.basename(path))[0])
+        if unit is None:
+            continue
+        in_comment = False
+        with open(path, encoding="utf-8") as handle:
+            for number, raw in enumerate(handle, 1):
+                line = raw.rstrip("\n")
+                if in_comment or line.lstrip().startswith("/*"):
+                    in_comment = "*/" not in line
+                    continue
+                stripped = line.strip()
+                code = stripped.split("//", 1)[0].rstrip()
+                parsed = "\t" not in line and statement(code)
+                options = parsed and mutations(code, *parsed)
+                if options:
+                    found.append({"unit": unit, "file": os.path.relpath(path, root),
+                                  "line": number, "class": classify(code, *parsed),
+                                  "old": stripped, "options": {
+                                      name: [text + stripped[len(code):] for text in texts]
+                                      for name, texts in options.items()}})
     return found
 
 
 # -----------------------------------------------------------------------------
-# Test choice
+# Draw
 # -----------------------------------------------------------------------------
-# First match wins: unit, pattern on the file and line, top-level test.
-TOP_TESTS = [
-    ("csr",         r"issue_en|enable",            "issue_enable"),
-    ("csr",         r".",                          "apb_regs"),
-    ("fault_queue", r"full|ready|count",           "fault_queue_full"),
-    ("fault_queue", r".",                          "random_faults"),
-    ("dispatch",    r"tag|load_tags",              "tags_exhausted"),
-    ("dispatch",    r"load|lsu",                   "random_loads"),
-    ("dispatch",    r".",                          "random_dense"),
-    ("lifecycle",   r"barrier|bar\b",              "barrier_store_order"),
-    ("lifecycle",   r"exit|outstanding",           "exit_loads_outstanding"),
-    ("lifecycle",   r"fault|halt",                 "random_faults"),
-    ("lifecycle",   r"rst|reset",                  "reset_mid"),
-    ("lifecycle",   r".",                          "random_mix"),
-    ("front",       r"error|err\b",                "fetch_error"),
-    ("front",       r"illegal",                    "illegal_opcode"),
-    ("front",       r"predicate|guard|pred",       "cmp_guard"),
-    ("front",       r".",                          "random_dense"),
-    ("writeback",   r"fwd|forward",                "forward_full_partial"),
-    ("writeback",   r"chain|acc",                  "accumulate_chain"),
-    ("writeback",   r"load|ld",                    "random_loads"),
-    ("writeback",   r".",                          "random_dense"),
-    ("rf",          r"bank|group",                 "bank_collision"),
-    ("rf",          r".",                          "random_mix"),
-    ("opc",         r".",                          "bank_collision"),
-    ("scoreboard",  r".",                          "dep_pair"),
-    ("pool",        r".",                          "random_mix"),
-    ("issue",       r".",                          "random_mix"),
-]
-SECOND_SCHED = re.compile(r"NUM_SCHED|SCHED|sched|\[1\]|second|half", re.I)
+def quotas(available, count):
+    """Rows per unit and class: even over units, half of them control."""
+    units = sorted(available)
+    totals = {unit: sum(available[unit].values()) for unit in units}
+    share = dict.fromkeys(units, 0)
+    for _ in range(count):
+        open_units = [unit for unit in units if share[unit] < totals[unit]]
+        if not open_units:
+            sys.exit(f"only {sum(totals.values())} candidate lines for {count} rows")
+        share[min(open_units, key=lambda unit: (share[unit], -totals[unit], unit))] += 1
+
+    # Odd shares take their extra control row in turn
+    plan, odd = {}, 0
+    for unit in units:
+        control = share[unit] // 2
+        if share[unit] % 2:
+            control, odd = control + 1 - odd, 1 - odd
+        control = max(min(control, available[unit]["control"]),
+                      share[unit] - available[unit]["data"])
+        plan[unit] = {"control": control, "data": share[unit] - control}
+
+    # Rows move between classes where a unit has room, until half are control
+    control = sum(p["control"] for p in plan.values())
+    while control != count // 2:
+        before = control
+        give, take = ("data", "control") if control < count // 2 else ("control", "data")
+        for unit in units:
+            if control != count // 2 and plan[unit][give] and \
+                    plan[unit][take] < available[unit][take]:
+                plan[unit][give] -= 1
+                plan[unit][take] += 1
+                control += 1 if take == "control" else -1
+        if control == before:
+            break
+    return plan
 
 
-def unit_benches(root):
-    """RTL files each unit testbench compiles as its design."""
-    benches = {}
-    for listing in sorted(glob.glob(os.path.join(root, "dv/unit/*/*.f"))):
-        bench = os.path.basename(os.path.dirname(listing))
-        with open(listing, encoding="utf-8") as handle:
-            for raw in handle:
-                path = raw.strip()
-                if path.startswith(("rtl/core/", "rtl/ram/")):
-                    benches.setdefault(path, bench)
-    return benches
+def shuffle(seed, folder, label, items):
+    """Items in the order shuf gives, its random source expanded from seed and label."""
+    if len(items) < 2:
+        return list(items)
+    digest = hashlib.sha256(f"{seed}\n{label}".encode()).hexdigest()
+    with open(os.path.join(folder, digest), "wb") as handle:
+        for counter in range(8192):
+            handle.write(hashlib.sha256(f"{digest}:{counter}".encode()).digest())
+    order = subprocess.run(["shuf", f"--random-source={os.path.join(folder, digest)}"],
+                           check=True, input="\n".join(items) + "\n", capture_output=True,
+                           text=True).stdout.splitlines()
+    if sorted(order) != sorted(items):
+        sys.exit("shuf returned a different set of items")
+    return order
 
 
 def choose_test(row, benches, tests):
     if row["file"] in benches:
         return f"unit {benches[row['file']]}"
-    text = f"{row['file']} {row['old']}"
-    for unit, pattern, test in TOP_TESTS:
-        if unit == row["unit"] and re.search(pattern, text, re.I):
-            variant = "b" if SECOND_SCHED.search(row["old"]) else "a"
-            seeds = sorted(int(s) for name, v, s, _ in tests if name == test and v == variant)
-            if not seeds:
-                sys.exit(f"test {test} variant {variant} is not in the test list")
-            return f"{test} {variant} {seeds[0]}"
-    sys.exit(f"no test for unit {row['unit']}")
-
-
-# -----------------------------------------------------------------------------
-# Random draw
-# -----------------------------------------------------------------------------
-class Shuffler:
-    """Runs shuf with a random source expanded from the seed and a label per draw."""
-
-    def __init__(self, seed_text, folder):
-        self.seed = seed_text
-        self.folder = folder
-
-    def shuffle(self, label, items):
-        if len(items) < 2:
-            return list(items)
-        digest = hashlib.sha256(f"{self.seed}\n{label}".encode()).hexdigest()
-        source = os.path.join(self.folder, digest)
-        with open(source, "wb") as handle:
-            for counter in range(8192):
-                handle.write(hashlib.sha256(f"{digest}:{counter}".encode()).digest())
-        result = subprocess.run(["shuf", f"--random-source={source}"], check=True,
-                                input="\n".join(items) + "\n", capture_output=True, text=True)
-        order = result.stdout.splitlines()
-        if sorted(order) != sorted(items):
-            sys.exit("shuf returned a different set of items")
-        return order
-
-
-def quotas(available, count):
-    """Rows per unit and class: even over units, half of them control."""
-    units = sorted(available)
-    totals = {u: sum(available[u].values()) for u in units}
-    share = {u: 0 for u in units}
-    left = count
-    while left > 0:
-        open_units = [u for u in units if share[u] < totals[u]]
-        if not open_units:
-            sys.exit(f"only {sum(totals.values())} candidate lines for {count} rows")
-        open_units.sort(key=lambda u: (share[u], -totals[u], u))
-        share[open_units[0]] += 1
-        left -= 1
-
-    plan = {}
-    control_target = count // 2
-    odd = 0
-    for unit in units:
-        control = share[unit] // 2
-        if share[unit] % 2:
-            control += 1 - odd
-            odd = 1 - odd
-        control = max(min(control, available[unit]["control"]),
-                      share[unit] - available[unit]["data"])
-        plan[unit] = {"control": control, "data": share[unit] - control}
-    control_total = sum(p["control"] for p in plan.values())
-
-    # Move rows between classes where a unit has room, until half are control
-    def balance(give, take):
-        nonlocal control_total
-        for unit in units:
-            if control_total == control_target:
-                return
-            if plan[unit][give] > 0 and plan[unit][take] < available[unit][take]:
-                plan[unit][give] -= 1
-                plan[unit][take] += 1
-                control_total += 1 if take == "control" else -1
-
-    while control_total != control_target:
-        before = control_total
-        if control_total < control_target:
-            balance("data", "control")
-        else:
-            balance("control", "data")
-        if control_total == before:
-            break
-    return plan
+    test = next(t for pattern, t in TOP_TESTS[row["unit"]]
+                if re.search(pattern, f"{row['file']} {row['old']}", re.I))
+    variant = "b" if SECOND_SCHED.search(row["old"]) else "a"
+    seeds = sorted(int(s) for name, v, s, _ in tests if name == test and v == variant)
+    if not seeds:
+        sys.exit(f"test {test} variant {variant} is not in the test list")
+    return f"{test} {variant} {seeds[0]}"
 
 
 def read_table(path):
-    rows = []
     with open(path, encoding="utf-8") as handle:
         lines = [line.rstrip("\n") for line in handle if not line.startswith("#")]
     if not lines or lines[0].split("\t") != COLUMNS:
         sys.exit(f"{path}: header row is not {' '.join(COLUMNS)}")
-    for line in lines[1:]:
-        if line:
-            rows.append(dict(zip(COLUMNS, line.split("\t"))))
-    return rows
+    rows = [line.split("\t") for line in lines[1:] if line]
+    for fields in rows:
+        if len(fields) != len(COLUMNS):
+            sys.exit(f"{path}: row '{fields[0]}' has {len(fields)} fields, not {len(COLUMNS)}")
+    return [dict(zip(COLUMNS, fields)) for fields in rows]
 
 
 def main():
@@ -590,94 +410,75 @@ def main():
     parser.add_argument("--append", action="store_true", help="add rows to an existing table")
     parser.add_argument("--list-candidates", action="store_true")
     args = parser.parse_args()
-
     root = os.path.abspath(args.root)
-    table = os.path.join(root, args.table) if not os.path.isabs(args.table) else args.table
-    seed_file = args.seed_file if os.path.isabs(args.seed_file) else \
-        os.path.join(root, args.seed_file)
+    table = os.path.join(root, args.table)
+    seed_file = os.path.join(root, args.seed_file)
 
-    # Existing table
-    existing = []
-    if os.path.exists(table):
-        if not args.append:
-            sys.exit(f"{table} exists: a later draw must use --append")
-        existing = read_table(table)
-    elif args.append:
-        sys.exit(f"{table} does not exist: the first draw is made without --append")
-
-    # Candidates
+    # The first draw makes the table, and every later one only appends
+    if os.path.exists(table) != args.append:
+        sys.exit(f"{table} exists: a later draw must use --append" if not args.append else
+                 f"{table} does not exist: the first draw is made without --append")
+    existing = read_table(table) if args.append else []
     pool = candidates(root)
     if args.list_candidates:
         for item in pool:
             print(f"{item['unit']:12} {item['class']:8} {item['file']}:{item['line']:<4} "
                   f"{','.join(sorted(item['options']))}  {item['old']}")
         return 0
-    taken = {(row["file"], row["old"]) for row in existing}
-    taken |= {(row["file"], row["line"]) for row in existing}
-    pool = [c for c in pool
-            if (c["file"], c["old"]) not in taken and (c["file"], str(c["line"])) not in taken]
     units = [u for u in args.units.split(",") if u] or sorted(UNITS)
-    unknown = set(units) - set(UNITS)
-    if unknown:
-        sys.exit(f"unknown units: {' '.join(sorted(unknown))}")
-    pool = [c for c in pool if c["unit"] in units]
-
-    available = {u: {"control": 0, "data": 0} for u in units}
+    if set(units) - set(UNITS):
+        sys.exit(f"unknown units: {' '.join(sorted(set(units) - set(UNITS)))}")
+    taken = {(row["file"], row[key]) for row in existing for key in ("old", "line")}
+    pool = [c for c in pool if c["unit"] in units and (c["file"], c["old"]) not in taken
+            and (c["file"], str(c["line"])) not in taken]
+    available = {}
     for item in pool:
-        available[item["unit"]][item["class"]] += 1
-    available = {u: n for u, n in available.items() if sum(n.values())}
+        available.setdefault(item["unit"], {"control": 0, "data": 0})[item["class"]] += 1
     plan = quotas(available, args.count)
 
     with open(seed_file, encoding="utf-8") as handle:
-        seed_text = handle.read().strip()
-    if not seed_text:
+        seed = handle.read().strip()
+    if not seed:
         sys.exit(f"{seed_file} is empty")
-    tests = read_list(os.path.join(root, "dv/tb/tests.txt"))
-    benches = unit_benches(root)
-    draw_number = len({row["id"] for row in existing})
-
-    # Draw
+    draw = len({row["id"] for row in existing})
     rows = []
     with tempfile.TemporaryDirectory() as folder:
-        shuffler = Shuffler(seed_text, folder)
         for unit in sorted(plan):
             for kind in ("control", "data"):
-                wanted = plan[unit][kind]
-                if wanted == 0:
-                    continue
                 lines = {f"{c['file']}:{c['line']}": c for c in pool
                          if c["unit"] == unit and c["class"] == kind}
-                label = f"{draw_number}/{unit}/{kind}"
-                picked = shuffler.shuffle(label, sorted(lines))[:wanted]
+                label = f"{draw}/{unit}/{kind}"
+                picked = shuffle(seed, folder, label, sorted(lines))[:plan[unit][kind]]
                 for key in sorted(picked, key=lambda k: (k.split(":")[0], int(k.split(":")[1]))):
                     item = lines[key]
-                    names = [n for n in OPERATORS if n in item["options"]]
-                    operator = shuffler.shuffle(f"{label}/{key}/operator", names)[0]
-                    sites = item["options"][operator]
-                    new = shuffler.shuffle(f"{label}/{key}/{operator}", sites)[0]
-                    rows.append({"unit": unit, "file": item["file"], "line": str(item["line"]),
-                                 "class": kind, "operator": operator, "old": item["old"],
-                                 "new": new, "status": "drawn"})
+                    names = [name for name in OPERATORS if name in item["options"]]
+                    operator = shuffle(seed, folder, f"{label}/{key}/operator", names)[0]
+                    new = shuffle(seed, folder, f"{label}/{key}/{operator}",
+                                  item["options"][operator])[0]
+                    rows.append(dict(item, line=str(item["line"]), operator=operator, new=new,
+                                     status="drawn"))
 
-    # Ids and tests
-    last = max([int(r["id"][1:]) for r in existing] or [0])
-    for offset, row in enumerate(rows, 1):
-        row["id"] = f"m{last + offset:03d}"
-        row["test"] = choose_test(row, benches, tests)
+    # Ids continue from the highest one, and tests are chosen from the lists
+    last = max([int(row["id"][1:]) for row in existing] or [0])
+    tests = read_list(os.path.join(root, "dv/tb/tests.txt"))
+    benches = {}
+    for listing in sorted(glob.glob(os.path.join(root, "dv/unit/*/*.f"))):
+        with open(listing, encoding="utf-8") as handle:
+            for path in (raw.strip() for raw in handle):
+                if path.startswith(("rtl/core/", "rtl/ram/")):
+                    benches.setdefault(path, os.path.basename(os.path.dirname(listing)))
+    for number, row in enumerate(rows, last + 1):
+        row.update(id=f"m{number:03d}", test=choose_test(row, benches, tests))
 
-    # Table
-    shuf_version = subprocess.run(["shuf", "--version"], check=True, capture_output=True,
-                                  text=True).stdout.splitlines()[0]
-    os.makedirs(os.path.dirname(table) or ".", exist_ok=True)
-    with open(table, "a" if existing else "x", encoding="utf-8") as handle:
-        if not existing:
-            handle.write(HEADER)
-            handle.write(f"# Seed file {os.path.relpath(seed_file, root)}, {shuf_version}.\n")
-            handle.write("\t".join(COLUMNS) + "\n")
+    version = subprocess.run(["shuf", "--version"], check=True, capture_output=True,
+                             text=True).stdout.splitlines()[0]
+    with open(table, "a" if args.append else "x", encoding="utf-8") as handle:
+        if not args.append:
+            handle.write(HEADER + f"# Seed file {os.path.relpath(seed_file, root)}, {version}.\n"
+                         + "\t".join(COLUMNS) + "\n")
         for row in rows:
             handle.write("\t".join(row[c] for c in COLUMNS) + "\n")
-
-    control = sum(r["class"] == "control" for r in rows)
+    control = sum(row["class"] == "control" for row in rows)
     print(f"{len(rows)} rows drawn ({control} control, {len(rows) - control} data) into {table}")
     for row in rows:
         print(f"  {row['id']} {row['unit']:11} {row['class']:7} {row['operator']:19} "
