@@ -11,7 +11,6 @@ import re
 import sys
 
 from testbench import is_known, passed, read_known, read_list, simulate, templates
-from testbench import VARIANT_INDEX  # noqa: F401
 
 
 def main():

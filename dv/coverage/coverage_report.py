@@ -13,11 +13,14 @@ import shutil
 import subprocess
 import sys
 
-CODE_TYPES = {"line", "branch"}
-BRANCH_ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
-CODE_KINDS = BRANCH_ARMS | {"block"}
-SCOPE_FOLDERS = ("rtl/core/", "rtl/ram/")
-POINT_LINE = re.compile(r"^C '(.*)' (\d+)$")
+ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+SCOPE = ("rtl/core/", "rtl/ram/")
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from testbench import read_rows  # noqa: E402
+RECORD = re.compile(r"^C '(.*)' (\d+)$")
+SOURCE = re.compile(r"^([ ~%])(\d*) ")
+POINT = re.compile(r"^[+-](\d+)  point: type=(\w+) comment=\S* hier=(\S+)$")
 
 
 class CheckError(Exception):
@@ -25,318 +28,118 @@ class CheckError(Exception):
 
 
 # -----------------------------------------------------------------------------
-# Inputs
+# Coverage tool
 # -----------------------------------------------------------------------------
-def strip_comment(raw):
-    return raw.split("#", 1)[0].strip()
-
-
-def read_scope(root, file_list):
-    scope = []
-    with open(os.path.join(root, file_list), encoding="utf-8") as handle:
-        for raw in handle:
-            name = strip_comment(raw)
-            if name.startswith(SCOPE_FOLDERS):
-                scope.append(name)
-    if not scope:
-        raise CheckError(f"{file_list} names no file under {', '.join(SCOPE_FOLDERS)}")
-    return scope
-
-
-def read_runs(build_dir):
-    path = os.path.join(build_dir, "runs.txt")
-    if not os.path.exists(path):
-        raise CheckError(f"{path} is missing: run the coverage runs first")
-    runs = []
-    with open(path, encoding="utf-8") as handle:
-        for number, raw in enumerate(handle, 1):
-            fields = raw.split()
-            if len(fields) != 5:
-                raise CheckError(f"{path}:{number}: cannot parse '{raw.rstrip()}'")
-            status, test, variant, seed, data = fields
-            runs.append((status, test, variant, seed, os.path.join(build_dir, data)))
-    if not runs:
-        raise CheckError(f"{path} lists no run")
-    return runs
-
-
-def check_fresh(root, build_dir, scope):
-    """Refuse data from a model built from other RTL than the files annotated."""
-    path = os.path.join(build_dir, "sources.txt")
-    if not os.path.exists(path):
-        raise CheckError(f"{path} is missing: run the coverage runs first")
-    built = {}
-    with open(path, encoding="utf-8") as handle:
-        for raw in handle:
-            value, _, name = raw.strip().partition(" ")
-            built[name] = value
-    changed = []
-    for name in scope:
-        with open(os.path.join(root, name), "rb") as handle:
-            if built.get(name) != hashlib.sha256(handle.read()).hexdigest():
-                changed.append(name)
-    if changed:
-        raise CheckError(f"{', '.join(changed)} changed after the coverage build: "
-                         "rerun the coverage runs")
-
-
-def read_exclusions(path, scope):
-    exclusions = []
-    with open(path, encoding="utf-8") as handle:
-        for number, raw in enumerate(handle, 1):
-            line = raw.strip()
-            if not line or line.startswith("#"):
-                continue
-            fields = line.split(None, 2)
-            if len(fields) < 3:
-                raise CheckError(f"{path}:{number}: expected 'file where reason'")
-            name, where, reason = fields
-            if name not in scope:
-                raise CheckError(f"{path}:{number}: {name} is not a covered RTL file")
-            if re.fullmatch(r"/.+/", where):
-                match = ("pattern", re.compile(where[1:-1]))
-            elif re.fullmatch(r"\d+(-\d+)?", where):
-                first, _, last = where.partition("-")
-                match = ("range", (int(first), int(last or first)))
-            else:
-                raise CheckError(f"{path}:{number}: '{where}' is neither a line, a range "
-                                 "nor a /pattern/")
-            exclusions.append({"where": f"{path}:{number}", "file": name, "match": match,
-                               "text": where, "reason": reason, "points": 0, "lines": set()})
-    return exclusions
-
-
-def read_cover_list(path):
-    listed = []
-    with open(path, encoding="utf-8") as handle:
-        for number, raw in enumerate(handle, 1):
-            line = strip_comment(raw)
-            if not line:
-                continue
-            fields = line.split()
-            if len(fields) != 2:
-                raise CheckError(f"{path}:{number}: expected 'variants name'")
-            for variant in fields[0].lower().split(","):
-                if variant not in ("a", "b"):
-                    raise CheckError(f"{path}:{number}: unknown variant '{variant}'")
-                listed.append((variant, fields[1]))
-    return listed
-
-
-# -----------------------------------------------------------------------------
-# Coverage data
-# -----------------------------------------------------------------------------
-def merge(inputs, output):
-    missing = [path for path in inputs if not os.path.exists(path)]
-    if missing:
-        raise CheckError("coverage data missing: " + ", ".join(missing))
-    result = subprocess.run(["verilator_coverage", "--write", output] + inputs,
-                            capture_output=True, text=True, check=False)
-    if result.returncode != 0 or not os.path.exists(output):
-        raise CheckError(f"verilator_coverage could not merge into {output}:\n"
+def tool(*arguments):
+    result = subprocess.run(["verilator_coverage", *arguments], capture_output=True, text=True,
+                            check=False, cwd=ROOT)
+    if result.returncode:
+        raise CheckError(f"verilator_coverage {' '.join(arguments)} failed:\n"
                          f"{result.stdout}{result.stderr}")
 
 
-def cover_name(hierarchy):
-    """Hierarchical name of a cover point, with every generate index as [*].
+def annotate(data, folder):
+    """Lines of each annotated file: [count or None, [(type, hier, count) of its points]]."""
+    shutil.rmtree(folder, ignore_errors=True)
+    tool("--annotate", folder, "--annotate-all", "--annotate-points", data)
+    files = {}
+    for name in os.listdir(folder):
+        with open(os.path.join(folder, name), encoding="utf-8", errors="replace") as handle:
+            text = handle.read().splitlines()
+        if not text or "verilator_coverage annotation" not in text[0]:
+            raise CheckError(f"{folder}/{name} does not start with the annotation header")
+        lines = files[name] = []
+        for number, raw in enumerate(text[1:], 2):
+            point, source = POINT.match(raw), SOURCE.match(raw)
+            if point and lines:
+                lines[-1][1].append((point.group(2), point.group(3), int(point.group(1))))
+            elif source and (source.group(2) or source.group(1) == " "):
+                lines.append([int(source.group(2)) if source.group(2) else None, []])
+            else:
+                raise CheckError(f"{folder}/{name}:{number}: cannot parse '{raw[:60]}'")
+    return files
 
-    Verilator sums the copies of a point made by a generate loop into one entry,
-    so the copies cannot be told apart and the list names them together.
-    """
-    name = hierarchy.replace("__BRA__", "[").replace("__KET__", "]").replace("__DOT__", ".")
-    return re.sub(r"\[[^\]]*\]", "[*]", name)
 
-
-def parse_lines(text):
-    lines = set()
-    for part in filter(None, text.split(",")):
-        first, _, last = part.partition("-")
-        lines.update(range(int(first), int(last or first) + 1))
-    return lines
-
-
-def read_points(path):
-    points = []
+# Arms come from the merged data, not from the annotation, because the
+# annotation names neither an arm's column nor its first line, so one arm
+# listed on two lines cannot be told from two arms with the same count.
+def arms(path, scope):
+    """Sum of each arm and block over instances and variants: (file, line, column, kind)."""
+    found = collections.defaultdict(lambda: [0, set()])
     with open(path, encoding="latin-1") as handle:
         for number, raw in enumerate(handle, 1):
-            line = raw.rstrip("\n")
-            if not line or line.startswith("#"):
+            record = RECORD.match(raw.rstrip("\n"))
+            if not record and raw.strip() and not raw.startswith("#"):
+                raise CheckError(f"{path}:{number}: cannot parse '{raw[:60]}'")
+            fields = dict(item.split("\x02", 1) for item in record.group(1).split("\x01")
+                          if item) if record else {}
+            if fields.get("f") not in scope:
                 continue
-            found = POINT_LINE.match(line)
-            if not found:
-                raise CheckError(f"{path}:{number}: cannot parse '{line[:80]}'")
-            fields = {}
-            for item in found.group(1).split("\x01"):
-                if item:
-                    key, _, value = item.partition("\x02")
-                    fields[key] = value
-            for key in ("f", "l", "t", "o", "h"):
-                if key not in fields:
-                    raise CheckError(f"{path}:{number}: point without '{key}'")
-            fields["count"] = int(found.group(2))
-            points.append(fields)
-    if not points:
-        raise CheckError(f"{path} holds no coverage point")
-    return points
-
-
-def collect_code(points, scope):
-    """Sum each code point over instances and variants."""
-    code = {}
-    for point in points:
-        if point["f"] not in scope:
-            continue
-        if point["t"] not in CODE_TYPES or point["o"] not in CODE_KINDS:
-            raise CheckError(f"unexpected point kind {point['t']}/{point['o']} at "
-                             f"{point['f']}:{point['l']}")
-        key = (point["f"], int(point["l"]), int(point.get("n", 0)), point["o"])
-        entry = code.setdefault(key, {"count": 0, "lines": set()})
-        entry["count"] += point["count"]
-        entry["lines"] |= parse_lines(point.get("S", ""))
-    return code
-
-
-def collect_user(points, variant, cover):
-    for point in points:
-        if point["t"] == "user":
-            key = (variant, cover_name(point["h"]))
-            cover[key] = cover.get(key, 0) + point["count"]
+            if fields.get("t") not in ("line", "branch") or fields.get("o") not in ARMS | {"block"} \
+                    or "l" not in fields:
+                raise CheckError(f"{path}:{number}: unexpected point {fields.get('t')}/"
+                                 f"{fields.get('o')} at {fields['f']}:{fields.get('l')}")
+            entry = found[(fields["f"], int(fields["l"]), int(fields.get("n", 0)), fields["o"])]
+            entry[0] += int(record.group(2))
+            for part in filter(None, fields.get("S", "").split(",")):
+                first, _, last = part.partition("-")
+                entry[1].update(range(int(first), int(last or first) + 1))
+    if not found:
+        raise CheckError(f"{path} holds no point of the covered RTL files")
+    return found
 
 
 # -----------------------------------------------------------------------------
 # Figures
 # -----------------------------------------------------------------------------
-def excluded_by(exclusion, name, number, source):
-    if exclusion["file"] != name:
-        return False
-    kind, value = exclusion["match"]
-    if kind == "range":
-        return value[0] <= number <= value[1]
-    return 0 < number <= len(source) and value.search(source[number - 1]) is not None
+def figures(name, source, annotated, found, rules):
+    """Lines and branches of one file after its exclusions, and what they found."""
+    problems, dropped, spans = [], set(), []
+    branches = [0, 0]
 
+    def matches(rule, number):
+        return rule["first"] <= number <= rule["last"] or rule["pattern"] and \
+            number <= len(source) and rule["pattern"].search(source[number - 1])
 
-def figures(root, scope, code, exclusions):
-    units = {}
-    problems = []
-    for name in scope:
-        with open(os.path.join(root, name), encoding="utf-8") as handle:
-            source = handle.read().splitlines()
-        rules = [e for e in exclusions if e["file"] == name]
-        arms = {key: entry for key, entry in code.items() if key[0] == name}
+    # An excluded point takes the points nested in it along, and its lines
+    for (_, line, _, kind), (count, lines) in sorted(i for i in found.items() if i[0][0] == name):
+        rule = next((r for r in rules if matches(r, line)), None) or \
+            next((r for first, last, r in spans if first < line <= last), None)
+        if rule:
+            spans.append((line, max(lines | {line}), rule))
+            rule["points"] += 1
+            rule["lines"] |= {n for n in lines if n >= line}
+            dropped |= {n for n in lines if n >= line}
+            if count:
+                problems.append(f"{name}:{line}: excluded {kind} was hit {count} times "
+                                f"({rule['where']})")
+        elif kind in ARMS:
+            branches[0] += count > 0
+            branches[1] += 1
 
-        # Arms, and the lines an excluded arm takes with it
-        branch_hit = branch_total = 0
-        dropped_lines = set()
-        marks = collections.defaultdict(list)
-        spans = []
-        for (_, number, _, kind), entry in sorted(arms.items()):
-            rule = next((r for r in rules if excluded_by(r, name, number, source)), None)
-            if rule is None:
-                rule = next((r for first, last, r in spans if first < number <= last), None)
-            if rule:
-                spans.append((number, max(entry["lines"] | {number}), rule))
-                taken = {n for n in entry["lines"] if n >= number}
-                rule["points"] += 1
-                rule["lines"] |= {(name, n) for n in taken}
-                dropped_lines |= taken
-                if entry["count"]:
-                    problems.append(f"{name}:{number}: excluded {kind} was hit "
-                                    f"{entry['count']} times ({rule['where']})")
-                marks[number].append(f"{kind} excluded")
-                continue
-            if kind in BRANCH_ARMS:
-                branch_total += 1
-                branch_hit += entry["count"] > 0
-                marks[number].append(f"{kind} {entry['count']}")
-
-        # Lines: a line counts as hit when any point that spans it was hit
-        line_count = collections.defaultdict(int)
-        spanned = set()
-        for entry in arms.values():
-            for line in entry["lines"]:
-                spanned.add(line)
-                line_count[line] = max(line_count[line], entry["count"])
-        for rule in rules:
-            for number in range(1, len(source) + 1):
-                if number in spanned and excluded_by(rule, name, number, source):
-                    rule["lines"].add((name, number))
-                    dropped_lines.add(number)
-                    if line_count[number]:
-                        problems.append(f"{name}:{number}: excluded line was run "
-                                        f"{line_count[number]} times ({rule['where']})")
-        counted = spanned - dropped_lines
-        line_hit = sum(1 for n in counted if line_count[n] > 0)
-
-        units[name] = {
-            "source": source,
-            "counted": counted,
-            "dropped": dropped_lines & spanned,
-            "line_count": line_count,
-            "marks": marks,
-            "lines": (line_hit, len(counted)),
-            "branches": (branch_hit, branch_total),
-            "excluded": sum(r["points"] for r in rules),
-        }
-
-    for rule in exclusions:
-        if rule["points"] == 0 and not rule["lines"]:
-            problems.append(f"{rule['where']}: exclusion matches no coverage point or line")
-    return units, problems
+    # A line counts as run when any point on it was hit
+    counts = {n: entry[0] for n, entry in enumerate(annotated, 1) if entry[0] is not None}
+    for rule in rules:
+        for number, count in counts.items():
+            if matches(rule, number):
+                rule["lines"].add(number)
+                dropped.add(number)
+                if count:
+                    problems.append(f"{name}:{number}: excluded line was run {count} times "
+                                    f"({rule['where']})")
+    counted = [count for number, count in counts.items() if number not in dropped]
+    return (sum(c > 0 for c in counted), len(counted)), tuple(branches), problems
 
 
 def percent(pair):
-    hit, total = pair
-    return 100.0 * hit / total if total else 100.0
+    return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
 
 
-# -----------------------------------------------------------------------------
-# Reports
-# -----------------------------------------------------------------------------
-def write_annotation(build_dir, name, unit):
-    folder = os.path.join(build_dir, "annotated")
-    os.makedirs(folder, exist_ok=True)
-    path = os.path.join(folder, os.path.basename(name) + ".txt")
-    with open(path, "w", encoding="utf-8") as out:
-        out.write(f"{name}: lines {unit['lines'][0]}/{unit['lines'][1]}, "
-                  f"branches {unit['branches'][0]}/{unit['branches'][1]}\n")
-        out.write("Marks: % line never run, ! an arm on the line never taken, "
-                  "x excluded\n\n")
-        for number, text in enumerate(unit["source"], 1):
-            arms = unit["marks"].get(number, [])
-            if number in unit["dropped"]:
-                mark, count = "x", ""
-            elif number in unit["counted"]:
-                count = str(unit["line_count"][number])
-                mark = "%" if unit["line_count"][number] == 0 else " "
-                if any(a.endswith(" 0") for a in arms):
-                    mark = "!"
-            else:
-                mark, count = " ", ""
-            out.write(f"{mark} {count:>9} {number:5d}  {text}\n")
-            if arms:
-                out.write(f"{'':18}^ {', '.join(arms)}\n")
-    return path
-
-
-def shown(pair):
-    return f"{percent(pair):6.1f}" if pair[1] else f"{'-':>6}"
-
-
-def summary_table(units, total_lines, total_branches, goal_line, goal_branch):
-    rows = [f"{'unit':<22} {'lines':>11} {'%':>6}  {'branches':>11} {'%':>6}  {'excl':>4}"]
-    rows.append("-" * len(rows[0]))
-    for name, unit in units.items():
-        lines, branches = unit["lines"], unit["branches"]
-        low = percent(lines) < goal_line or percent(branches) < goal_branch
-        label = os.path.splitext(os.path.basename(name))[0]
-        rows.append(f"{label:<22} {lines[0]:>5}/{lines[1]:<5} {shown(lines)}  "
-                    f"{branches[0]:>5}/{branches[1]:<5} {shown(branches)}  "
-                    f"{unit['excluded']:>4}{'  below goal' if low else ''}")
-    rows.append("-" * len(rows[0]))
-    rows.append(f"{'total':<22} {total_lines[0]:>5}/{total_lines[1]:<5} "
-                f"{percent(total_lines):6.1f}  {total_branches[0]:>5}/{total_branches[1]:<5} "
-                f"{percent(total_branches):6.1f}")
-    return "\n".join(rows)
+def row(label, lines, branches, excluded=""):
+    def shown(pair):
+        return f"{percent(pair):6.1f}" if pair[1] else f"{'-':>6}"
+    return (f"{label:<22} {lines[0]:>5}/{lines[1]:<5} {shown(lines)}  "
+            f"{branches[0]:>5}/{branches[1]:<5} {shown(branches)}  {excluded:>4}").rstrip()
 
 
 def main():
@@ -348,89 +151,135 @@ def main():
     parser.add_argument("--line-goal", type=float, default=90.0)
     parser.add_argument("--branch-goal", type=float, default=90.0)
     args = parser.parse_args()
-
-    root = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-    build_dir = os.path.abspath(args.build)
-    failures = []
+    root = ROOT
+    build = os.path.abspath(args.build)
+    failures, units = [], {}
     try:
         if shutil.which("verilator_coverage") is None:
             raise CheckError("verilator_coverage is not on the path")
-        scope = read_scope(root, args.rtl_list)
-        exclusions = read_exclusions(os.path.join(root, args.exclusions), scope)
-        listed = read_cover_list(os.path.join(root, args.cover_points))
-        runs = read_runs(build_dir)
-        check_fresh(root, build_dir, scope)
 
-        # Merge passing runs per variant, then both
-        skipped = [r for r in runs if r[0] != "PASS"]
-        merged = []
-        code = {}
-        cover = {}
-        for variant in sorted({r[2] for r in runs}):
-            inputs = [r[4] for r in runs if r[0] == "PASS" and r[2] == variant]
-            if not inputs:
-                raise CheckError(f"variant {variant.upper()} has no passing run")
-            output = os.path.join(build_dir, f"merged_{variant}.dat")
-            merge(inputs, output)
-            merged.append(output)
-            points = read_points(output)
-            for key, entry in collect_code(points, scope).items():
-                total = code.setdefault(key, {"count": 0, "lines": set()})
-                total["count"] += entry["count"]
-                total["lines"] |= entry["lines"]
-            collect_user(points, variant, cover)
-        merge(merged, os.path.join(build_dir, "merged.dat"))
+        # Inputs, and data only from a build of the RTL as it is now
+        scope = [fields[0] for _, fields in read_rows(os.path.join(root, args.rtl_list), 1, "file")
+                 if fields[0].startswith(SCOPE)]
+        if not scope:
+            raise CheckError(f"{args.rtl_list} names no file under {', '.join(SCOPE)}")
+        if not os.path.exists(os.path.join(build, "runs.txt")):
+            raise CheckError(f"{build} holds no coverage runs: run them first")
+        built = dict(reversed(fields) for _, fields in read_rows(
+            os.path.join(build, "sources.txt"), 2, "digest file"))
+        for name in scope:
+            with open(os.path.join(root, name), "rb") as handle:
+                if built.get(name) != hashlib.sha256(handle.read()).hexdigest():
+                    raise CheckError(f"{name} changed after the coverage build: rerun the runs")
+        runs = [fields for _, fields in read_rows(os.path.join(build, "runs.txt"), 5,
+                                                  "status test variant seed data")]
+        if not runs or any(len(run) != 5 for run in runs):
+            raise CheckError("runs.txt lists no run, or a line with other than five fields")
+        rules = []
+        path = os.path.join(root, args.exclusions)
+        for number, (name, place, reason) in read_rows(path, 3, "file where reason", 2):
+            where = f"{path}:{number}"
+            span = re.fullmatch(r"(\d+)(?:-(\d+))?", place)
+            if name not in scope:
+                raise CheckError(f"{where}: {name} is not a covered RTL file")
+            if not span and not re.fullmatch(r"/.+/", place):
+                raise CheckError(f"{where}: '{place}' is neither a line, a range nor a /pattern/")
+            rules.append({"where": where, "file": name, "text": place, "reason": reason.strip(),
+                          "first": int(span.group(1)) if span else 0,
+                          "last": int(span.group(2) or span.group(1)) if span else -1,
+                          "pattern": None if span else re.compile(place[1:-1]),
+                          "points": 0, "lines": set()})
+        listed = []
+        path = os.path.join(root, args.cover_points)
+        for number, (variants, point, *extra) in read_rows(path, 2, "variants name"):
+            where = f"{path}:{number}"
+            if extra or set(variants.lower().split(",")) - {"a", "b"}:
+                raise CheckError(f"{where}: expected 'variants name' with variants A and B")
+            listed += [(variant, point) for variant in variants.lower().split(",")]
 
-        units, problems = figures(root, scope, code, exclusions)
-        failures += problems
+        # Passing runs merged per variant, then both, and annotated by the tool
+        cover = collections.Counter()
+        for variant in sorted({run[2] for run in runs}):
+            inputs = [os.path.join(build, r[4]) for r in runs if r[0] == "PASS" and r[2] == variant]
+            if not inputs or not all(os.path.exists(path) for path in inputs):
+                raise CheckError(f"variant {variant.upper()} has no passing run or lacks data")
+            tool("--write", os.path.join(build, f"merged_{variant}.dat"), *inputs)
+            points = {(hier, count) for lines in annotate(os.path.join(
+                build, f"merged_{variant}.dat"), os.path.join(build, f"annotated_{variant}"))
+                .values() for line in lines for kind, hier, count in line[1] if kind == "user"}
+            for hier, count in points:
+                name = hier.replace("__BRA__", "[").replace("__KET__", "]").replace("__DOT__", ".")
+                cover[(variant, re.sub(r"\[[^\]]*\]", "[*]", name))] += count
+        merged = os.path.join(build, "merged.dat")
+        tool("--write", merged, *[os.path.join(build, f"merged_{v}.dat")
+                                  for v in sorted({run[2] for run in runs})])
+        annotated = annotate(merged, os.path.join(build, "annotated"))
+        found = arms(merged, scope)
+        if len({os.path.basename(name) for name in scope}) != len(scope):
+            raise CheckError("two covered RTL files share a name, so their annotations clash")
+
+        for name in scope:
+            with open(os.path.join(root, name), encoding="utf-8") as handle:
+                source = handle.read().splitlines()
+            lines = annotated.get(os.path.basename(name), [[None, []]] * len(source))
+            if os.path.basename(name) not in annotated and any(k[0] == name for k in found):
+                raise CheckError(f"{name} has coverage points but no annotation")
+            # The annotation ends with one blank line of its own
+            if lines[len(source):] == [[None, []]]:
+                lines = lines[:-1]
+            if len(lines) != len(source):
+                raise CheckError(f"the annotation of {name} has {len(lines)} lines, "
+                                 f"not {len(source)}")
+            file_rules = [r for r in rules if r["file"] == name]
+            units[name] = figures(name, source, lines, found, file_rules) + (
+                sum(r["points"] for r in file_rules),)
+            failures += units[name][2]
     except CheckError as error:
         print(f"coverage check cannot run: {error}")
         return 1
+    failures += [f"{r['where']}: exclusion matches no coverage point or line"
+                 for r in rules if not r["points"] and not r["lines"]]
 
     # Line and branch figures
-    total_lines = tuple(sum(u["lines"][i] for u in units.values()) for i in (0, 1))
-    total_branches = tuple(sum(u["branches"][i] for u in units.values()) for i in (0, 1))
-    for name, unit in units.items():
-        write_annotation(build_dir, name, unit)
-    table = summary_table(units, total_lines, total_branches, args.line_goal, args.branch_goal)
-    if percent(total_lines) < args.line_goal:
-        failures.append(f"line coverage {percent(total_lines):.1f}% is below "
-                        f"{args.line_goal:.0f}%")
-    if percent(total_branches) < args.branch_goal:
-        failures.append(f"branch coverage {percent(total_branches):.1f}% is below "
-                        f"{args.branch_goal:.0f}%")
+    total = [tuple(sum(u[i][j] for u in units.values()) for j in (0, 1)) for i in (0, 1)]
+    report = [f"{'unit':<22} {'lines':>11} {'%':>6}  {'branches':>11} {'%':>6}  {'excl':>4}"]
+    report.append("-" * len(report[0]))
+    for name, (lines, branches, _, excluded) in units.items():
+        low = percent(lines) < args.line_goal or percent(branches) < args.branch_goal
+        report.append(row(os.path.splitext(os.path.basename(name))[0], lines, branches,
+                          str(excluded)) + ("  below goal" if low else ""))
+    report += ["-" * len(report[0]), row("total", *total)]
+    for figure, pair, goal in (("line", total[0], args.line_goal),
+                               ("branch", total[1], args.branch_goal)):
+        if percent(pair) < goal:
+            failures.append(f"{figure} coverage {percent(pair):.1f}% is below {goal:.0f}%")
 
     # Cover points of the test plan
-    cover_rows = []
+    report += ["", "Cover points (hits, variant, name):"]
     for variant, name in listed:
-        if (variant, name) not in cover:
-            failures.append(f"cover point {name} (variant {variant.upper()}) is not in the "
-                            "coverage data")
-            cover_rows.append(f"{'missing':>9}  {variant.upper()}  {name}")
-            continue
-        count = cover[(variant, name)]
-        cover_rows.append(f"{count:>9}  {variant.upper()}  {name}")
-        if count == 0:
-            failures.append(f"cover point {name} (variant {variant.upper()}) was never hit")
-    unlisted = [f"{cover[k]:>9}  {k[0].upper()}  {k[1]}" for k in sorted(set(cover) - set(listed))]
-
-    # Summary, printed and kept
-    lines = [table, "", "Cover points (hits, variant, name):"] + cover_rows
+        count = cover.get((variant, name))
+        report.append(f"{'missing' if count is None else count:>9}  {variant.upper()}  {name}")
+        if not count:
+            failures.append(f"cover point {name} (variant {variant.upper()}) "
+                            f"{'is not in the coverage data' if count is None else 'was never hit'}")
+    unlisted = sorted(set(cover) - set(listed))
     if unlisted:
-        lines += ["", "Cover points outside the test plan list:"] + unlisted
+        report += ["", "Cover points outside the test plan list:"]
+        report += [f"{cover[key]:>9}  {key[0].upper()}  {key[1]}" for key in unlisted]
+
+    skipped = [run for run in runs if run[0] != "PASS"]
     if skipped:
-        lines += ["", "Runs left out of the figures because they failed:"]
-        lines += [f"  {r[1]} variant {r[2].upper()} seed {r[3]}" for r in skipped]
-    if exclusions:
-        lines += ["", "Exclusions:"]
-        lines += [f"  {e['file']} {e['text']} ({e['points']} points, {len(e['lines'])} lines): "
-                  f"{e['reason']}" for e in exclusions]
-    lines += [""] + (["FAIL " + f for f in failures] if failures else ["coverage goals met"])
-    report = "\n".join(lines)
-    with open(os.path.join(build_dir, "coverage_summary.txt"), "w", encoding="utf-8") as out:
-        out.write(report + "\n")
-    print(report)
-    print(f"annotated sources in {os.path.join(build_dir, 'annotated')}")
+        report += ["", "Runs left out of the figures because they failed:"]
+        report += [f"  {run[1]} variant {run[2].upper()} seed {run[3]}" for run in skipped]
+    if rules:
+        report += ["", "Exclusions:"]
+        report += [f"  {r['file']} {r['text']} ({r['points']} points, {len(r['lines'])} lines): "
+                   f"{r['reason']}" for r in rules]
+    report += [""] + (["FAIL " + f for f in failures] if failures else ["coverage goals met"])
+    with open(os.path.join(build, "coverage_summary.txt"), "w", encoding="utf-8") as out:
+        out.write("\n".join(report) + "\n")
+    print("\n".join(report))
+    print(f"annotated sources in {os.path.join(build, 'annotated')}")
     return 1 if failures else 0
 
 
