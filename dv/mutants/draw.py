@@ -408,7 +408,6 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--units", default="", help="comma-separated units for this draw")
     parser.add_argument("--append", action="store_true", help="add rows to an existing table")
-    parser.add_argument("--list-candidates", action="store_true")
     args = parser.parse_args()
     root = os.path.abspath(args.root)
     table = os.path.join(root, args.table)
@@ -420,11 +419,6 @@ def main():
                  f"{table} does not exist: the first draw is made without --append")
     existing = read_table(table) if args.append else []
     pool = candidates(root)
-    if args.list_candidates:
-        for item in pool:
-            print(f"{item['unit']:12} {item['class']:8} {item['file']}:{item['line']:<4} "
-                  f"{','.join(sorted(item['options']))}  {item['old']}")
-        return 0
     units = [u for u in args.units.split(",") if u] or sorted(UNITS)
     if set(units) - set(UNITS):
         sys.exit(f"unknown units: {' '.join(sorted(set(units) - set(UNITS)))}")
