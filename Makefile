@@ -14,7 +14,7 @@ LINT_FILES     = -f rtl/mws_$(1).f -f rtl/mws_macro_model.f
 #   DECLFILENAME  interfaces and the macro model are named by their role, not their file
 LINT_WAIVERS  := -Wno-DECLFILENAME
 
-.PHONY: all lint elab test coverage formal synth pnr mutants mutants-prove mutants-draw model-selftest check-tools $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
+.PHONY: all lint elab test coverage formal formal-planted synth pnr mutants mutants-prove mutants-draw model-selftest check-tools $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
 
 all: lint test elab
 
@@ -111,15 +111,23 @@ pnr: check-tools
 	$(call PNR_CMD,mws_top_$(VARIANT),$(BUILD)/syn/$(VARIANT)/mws_top_$(VARIANT).v,$(BUILD)/pnr/$(VARIANT))
 
 # -----------------------------------------------------------------------------
-# Formal: collector unit at 2 warps and 2 banks (full proof, depth-24 BMC, covers)
+# Formal: every proof of dv/formal, each task judged by its status file
 # -----------------------------------------------------------------------------
+# Proofs: collectors (opc), load tags (ldtag), result buffers and bank writes
+# (wb), fault queue (fq). formal-planted runs each proof on a scratch copy of
+# its unit with one planted fault and fails unless the proof fails.
+FORMAL_PROOFS ?= opc ldtag fq
+FORMAL_JOBS   ?= 4
+
 formal:
 	@command -v sby >/dev/null || { echo "missing sby"; exit 1; }
 	rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal
-	cp dv/formal/opc/opc.sby dv/formal/opc/mws_opc_formal.sv $(BUILD)/formal/
-	cp rtl/core/mws_opc_core.sv $(BUILD)/formal/
-	sed -i 's|^\.\./\.\./\.\./rtl/core/mws_opc_core.sv|mws_opc_core.sv|' $(BUILD)/formal/opc.sby
-	cd $(BUILD)/formal && sby -f opc.sby
+	python3 dv/formal/run_proofs.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS)
+
+formal-planted:
+	@command -v sby >/dev/null || { echo "missing sby"; exit 1; }
+	rm -rf $(BUILD)/formal/planted && mkdir -p $(BUILD)/formal
+	python3 dv/formal/run_proofs.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) --planted
 
 clean:
 	rm -rf $(BUILD)

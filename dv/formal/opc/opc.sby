@@ -20,5 +20,5 @@ read_slang mws_opc_core.sv mws_opc_formal.sv --top mws_opc_formal
 prep -top mws_opc_formal
 
 [files]
-../../../rtl/core/mws_opc_core.sv
-mws_opc_formal.sv
+rtl/core/mws_opc_core.sv
+dv/formal/opc/mws_opc_formal.sv

@@ -1,0 +1,142 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_proofs.py
+# Run the formal proofs and judge every task
+# =============================================================================
+"""Runs each task of the named proofs as its own sby call and fails unless
+every task's status file reads PASS. A planted fault is applied to a scratch
+copy of one source file, and its proof must then fail."""
+
+import argparse
+import concurrent.futures
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+
+# Planted faults: proof, task, source file, text, replacement
+PLANTED = [
+    ("ldtag", "prove_b", "rtl/core/mws_load_tags.sv",
+     "assign ldtag.avail[1] = (|free) && (highest_tag != lowest_tag);",
+     "assign ldtag.avail[1] = (|free);"),
+    ("wb", "prove_a", "rtl/core/mws_write_arbiter.sv",
+     "if (eligible[j] && (bank[j] == bank[i]) && older_q[i][j]) begin",
+     "if (eligible[j] && (bank[j] == bank[i]) && older_q[i][j] && (j < i)) begin"),
+    ("fq", "prove", "rtl/core/mws_fault_queue.sv",
+     "assign pop              = fault.pop && (count != '0);",
+     "assign pop              = fault.pop;"),
+]
+
+
+def tasks_of(sby_file):
+    tasks = []
+    section = None
+    for line in sby_file.read_text().splitlines():
+        line = line.strip()
+        if line.startswith("[") and line.endswith("]"):
+            section = line[1:-1]
+        elif section == "tasks" and line and not line.startswith("#"):
+            tasks.append(line.split()[0])
+    if not tasks:
+        raise SystemExit(f"{sby_file}: no [tasks] section")
+    return tasks
+
+
+def run_task(sby_file, task, prefix):
+    # One work folder per task, so that concurrent tasks share no status file
+    workdir = Path(f"{prefix}_{task}")
+    shutil.rmtree(ROOT / workdir, ignore_errors=True)
+    start = time.monotonic()
+    log = ROOT / f"{prefix}_{task}.log"
+    with log.open("w") as out:
+        code = subprocess.call(["sby", "-f", "-d", str(workdir), str(sby_file), task],
+                               cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+    elapsed = time.monotonic() - start
+    status_file = ROOT / workdir / "status"
+    status = "MISSING"
+    if status_file.is_file():
+        words = status_file.read_text().split()
+        status = words[0] if words else "EMPTY"
+    return task, code, status, elapsed, log
+
+
+def plant(build, proof, task, source, text, replacement):
+    scratch = build / "planted" / proof
+    shutil.rmtree(scratch, ignore_errors=True)
+    scratch.mkdir(parents=True)
+    original = (ROOT / source).read_text()
+    if original.count(text) != 1:
+        raise SystemExit(f"{source}: planted text not found exactly once")
+    copy = scratch / Path(source).name
+    copy.write_text(original.replace(text, replacement))
+    sby_text = (ROOT / "dv/formal" / proof / f"{proof}.sby").read_text()
+    pattern = re.compile(r"^" + re.escape(source) + r"$", re.MULTILINE)
+    if len(pattern.findall(sby_text)) != 1:
+        raise SystemExit(f"{proof}.sby: {source} not listed once")
+    sby_copy = scratch / f"{proof}.sby"
+    sby_copy.write_text(pattern.sub(str(copy.relative_to(ROOT)), sby_text))
+    return sby_copy.relative_to(ROOT)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/formal")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--planted", action="store_true",
+                        help="run the planted faults instead, each must fail")
+    parser.add_argument("proofs", nargs="*")
+    args = parser.parse_args()
+
+    build = Path(args.build)
+    if not build.is_absolute():
+        build = ROOT / build
+    build.mkdir(parents=True, exist_ok=True)
+
+    jobs = []
+    if args.planted:
+        for proof, task, source, text, replacement in PLANTED:
+            if args.proofs and proof not in args.proofs:
+                continue
+            sby_file = plant(build, proof, task, source, text, replacement)
+            prefix = (build / "planted" / proof / proof).relative_to(ROOT)
+            jobs.append((proof, sby_file, task, prefix))
+    else:
+        for proof in args.proofs:
+            sby_file = Path("dv/formal") / proof / f"{proof}.sby"
+            if not (ROOT / sby_file).is_file():
+                raise SystemExit(f"missing {sby_file}")
+            prefix = (build / proof).relative_to(ROOT)
+            for task in tasks_of(ROOT / sby_file):
+                jobs.append((proof, sby_file, task, prefix))
+
+    failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_task, sby_file, task, prefix): proof
+                   for proof, sby_file, task, prefix in jobs}
+        results = []
+        for future in concurrent.futures.as_completed(futures):
+            task, code, status, elapsed, log = future.result()
+            results.append((futures[future], task, code, status, elapsed, log))
+
+    for proof, task, code, status, elapsed, log in sorted(results):
+        if args.planted:
+            good = status == "FAIL" and code != 0
+            verdict = "caught" if good else "MISSED"
+        else:
+            good = status == "PASS" and code == 0
+            verdict = "ok" if good else "FAILED"
+        failed += not good
+        print(f"{proof:8s} {task:10s} {status:8s} rc {code:<3d} {elapsed:7.1f} s  {verdict}"
+              f"  ({log.relative_to(ROOT)})")
+
+    total = len(results)
+    print(f"formal: {total - failed} passed, {failed} failed")
+    return 1 if failed or total == 0 else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
