@@ -812,10 +812,17 @@ with a load or SFU result) or when it waits at a barrier. An exited or halted
 warp leaves its slot in the next cycle and goes to neither pool.
 
 A pending warp becomes a promotion candidate when its head no longer waits on
-a long-latency producer and it is not at a barrier. A candidate whose head
-waited on a long-latency producer since its last promotion or launch is a wake
-candidate. Each scheduler promotes up to two candidates per cycle into free
-active slots, in this order:
+a long-latency producer and it is not at a barrier. It is a wake candidate
+when, in the cycle before its first cycle as a candidate, its head waited on a
+long-latency producer and it did not wait at a barrier, which means that a
+load or SFU result made it a candidate. Every other candidate is a
+barrier-release or launch candidate. A warp released from a barrier is
+therefore a barrier-release candidate even when its head waited on a load
+during the barrier wait, and also when its release and the write of that load
+fall in the same cycle. A candidate keeps its class until it is promoted.
+
+Each scheduler promotes up to two candidates per cycle into free active slots,
+in this order:
 
 1. Wake candidates in their first 4 cycles as candidates, longest-waiting
    first.
@@ -843,37 +850,48 @@ predicate are not pending. An elided or control instruction only needs its
 guard predicate not pending. An illegal or fetch-error head is
 dependency-ready as soon as it is valid and the warp is not blocked.
 
-An instruction selected while an older SFU or LSU instruction of its warp is
-still in a collector is a follower. It is held from the next cycle until its
-collector is free again, and a scheduler holds at most one follower at a time.
-A warp that still has an older SFU or LSU instruction in a collector waits
-behind it, and is not dependency-ready, while the scheduler holds a follower
-or while both quota places of that instruction's pipe are taken (see below).
-
 A collector takes an SFU place while it holds an SFU instruction or a held
 follower of one, and an LSU place while it holds a load or store or a held
-follower of one. A follower that is itself an SFU or LSU instruction also
-takes a place of its own pipe. A dependency-ready warp is ready in every
-respect when, for an instruction bound for a collector, all of these also
-hold:
+follower of one. A follower is an instruction selected while an older SFU or
+LSU instruction of its warp is still in a collector. It is held from the next
+cycle until its collector is free again, and a scheduler holds at most one
+follower at a time. A follower that is itself an SFU or LSU instruction also
+takes a place of its own pipe, so one collector can take both places.
+
+An instruction needs an SFU place when it is an SFU instruction or a follower
+of one, and an LSU place when it is a load or store or a follower of one. A
+place of a pipe is available to it when both of these hold:
+
+* Fewer than 2 collectors of the scheduler take a place of that pipe.
+* Fewer than 3 collectors of the scheduler take an SFU place, an LSU place or
+  both.
+
+A stalled SFU or LSU therefore holds at most 2 collectors per scheduler, the
+two pipes together hold at most 3, and at least one collector of each
+scheduler is left for other instructions.
+
+A warp that still has an older SFU or LSU instruction in a collector waits
+behind it, and is not dependency-ready, while the scheduler holds a follower
+or while no place of that older instruction's pipe is available.
+
+A dependency-ready warp is ready in every respect when, for an instruction
+bound for a collector, all of these also hold:
 
 * A collector of its scheduler is free.
-* For an SFU instruction, or a follower of one, fewer than 2 collectors of the
-  scheduler take an SFU place.
-* For a load or store, or a follower of one, fewer than 2 collectors of the
-  scheduler take an LSU place.
+* Each place the instruction needs is available.
 * For a load, a load tag is offered to its scheduler. The tag is reserved at
   selection.
 * None of these resources is reserved for another warp (section 9.3).
 
-A stalled SFU or LSU therefore holds at most 2 collectors per scheduler, and
-at most one of them holds a younger instruction that waits behind it.
+Otherwise the warp lacks each resource that is missing or reserved for
+another warp.
 
-In variant B the load tags are shared. In each cycle the favoured scheduler is
+In variant A a load tag is offered to the scheduler whenever one is free. In
+variant B the load tags are shared. In each cycle the favoured scheduler is
 offered a tag when one is free, and the other scheduler only when two or more
-are free, so the two never take the same tag. Scheduler 1 is favoured while
-one of its warps holds the load tag reservation (section 9.3), and scheduler 0
-otherwise.
+are free, so the two never take the same tag. Scheduler 1 is favoured in a
+cycle in which one of its warps holds the load tag reservation (section 9.3),
+and scheduler 0 otherwise.
 
 9.3 Selection
 -------------
@@ -884,43 +902,49 @@ oldest ready warp is selected. Selection stops while ``CTRL.ISSUE_EN`` is 0.
 
 Each active warp has a wait count. It runs in every cycle in which the warp is
 dependency-ready and not selected, also when the warp lacks a collector, a
-quota place or a load tag, and it keeps its value in other cycles. It returns
-to zero when the warp is selected or leaves the active pool. A warp with a
-wait count of 8 or more is starving, and starving warps take precedence over
-the greedy and oldest rules. Among starving warps the largest wait count wins,
-and the oldest on a tie. This warp is the top warp of its scheduler.
+place or a load tag, and it keeps its value in other cycles. It returns to
+zero when the warp is selected or leaves the active pool. A warp with a wait
+count of 8 or more is starving, and starving warps take precedence over the
+greedy and oldest rules. Among the starving warps that are dependency-ready
+in a cycle, the largest wait count wins, and the oldest on a tie. This warp is
+the top warp of its scheduler in that cycle.
 
 When the top warp is not ready, the resources it lacks are reserved for it
 from the next cycle, as follows:
 
-* An SFU or LSU quota place that it lacks is reserved, and no other warp of
-  the scheduler may take a place of that pipe.
+* A place of a pipe that it lacks is reserved, and no other warp of the
+  scheduler may take a place of that pipe.
 * A collector is reserved only when it is the one thing the warp lacks, and no
-  other warp of the scheduler may then take a collector. A warp that lacks a
-  quota place or a load tag reserves that alone.
-* A load tag that it lacks is claimed for the load tag reservation.
+  other warp of the scheduler may then take a collector.
+* A load tag that it lacks is claimed through the load tag reservation below,
+  but only when the tag is the one thing the warp lacks.
 
-Collector and quota place reservations are decided again in every cycle, so
-each lasts only while its warp is the top warp and still lacks the resource.
+Collector and place reservations are decided again in every cycle, so each
+lasts only while its warp is the top warp and still lacks the resource.
 
-One load tag reservation serves the whole block. While it holds, no warp of
-either scheduler other than its own warp may take a tag. It is claimed by a
-top warp whose head is a load and that is offered no tag or finds the tags
-reserved for another warp. It holds from the cycle after the claim and ends
-after the cycle in which its warp is selected, leaves the active pool or stops
-being the top warp of its scheduler. Until then it stays with its warp, also
-while that warp lacks only a collector or a quota place. When it ends or is
-free, the next claimant takes it, and when both schedulers claim in one cycle
-the favoured scheduler's warp takes it.
+One load tag reservation serves the whole block, and it holds tags only while
+they are exhausted for its warp. While it holds, no warp of either scheduler
+other than its own warp may take a tag. A top warp claims it in a cycle in
+which its head is a load and a load tag is the one thing it lacks. The
+reservation holds from the cycle after the claim. It ends after the first
+cycle in which its warp is selected, leaves the active pool, stops being the
+top warp of its scheduler or lacks a collector or a place. Its warp is offered
+every free tag, because its scheduler is favoured. While ``CTRL.ISSUE_EN`` is
+1, the reservation therefore keeps a free tag from other warps in at most one
+cycle, after which it ends. When the reservation ends or is free, the next
+claimant takes it, and when both schedulers claim in one cycle the favoured
+scheduler's warp takes it.
 
 9.4 Bounds
 ----------
 
 A pipe is saturated in a cycle when its request port shows valid high and
-ready low. For a load, the LSU also counts as saturated in a cycle in which no
-load tag is free for it, because none is free or the load tag reservation
-holds the free ones for another warp. The ALU is not saturated while
-``alu_req_ready`` is high.
+ready low. For a load, the LSU also counts as saturated in a cycle in which
+no load tag is offered to the warp's scheduler (section 9.2). This is the case
+when all 32 tags are in use, and in variant B also when exactly one is free
+and the other scheduler is favoured. A free tag that the load tag reservation
+holds for another warp does not make the LSU saturated, and neither does a
+missing collector or place.
 
 The following bounds hold and are checked by assertions:
 
@@ -930,12 +954,13 @@ The following bounds hold and are checked by assertions:
   selected no later than cycle *t* + 16.
 * When a load or SFU result written in cycle *t* clears the last long-latency
   dependency of the head of a pending warp that does not wait at a barrier,
-  that warp is in the active pool and can
-  be selected in cycle *t* + 4 at the latest when an active slot of its
-  scheduler is free for it. A slot is free for it when, in one of the cycles
-  *t* + 1 to *t* + 3, the free slots of the scheduler outnumber the candidates
-  ranked ahead of it and at most one candidate ranks ahead. In those cycles
-  only warps woken up to 3 cycles earlier, and older warps woken in the same
+  that warp becomes a wake candidate in cycle *t* + 1 and is in the active pool
+  and can be selected in cycle *t* + 4 at the latest when an active slot of
+  its scheduler is free for it. A slot is free for it when, in one of the
+  cycles *t* + 1 to *t* + 3, the free slots of the scheduler outnumber the
+  candidates ranked ahead of it and at most one candidate ranks ahead. In
+  those cycles only wake candidates that became candidates up to 3 cycles
+  earlier, and older wake candidates that became candidates in the same
   cycle, rank ahead of it (section 9.1).
 
 The first two bounds hold when ``CTRL.ISSUE_EN`` stays 1 and the pipe of the
@@ -943,9 +968,7 @@ head instruction is not saturated in any cycle of the window. A warp is also
 exempt while it waits behind an older SFU or LSU instruction (section 9.2),
 and the window starts again when that wait ends. The wait count does not run
 during such a wait, which outlasts a few cycles only while an older SFU or LSU
-instruction of the warp is held in its collector by a saturated pipe. A
-saturated SFU or LSU spreads its warps over a longer wait, which no scheduling
-rule can remove.
+instruction of the warp is held in its collector by a saturated pipe.
 
 10. Hazards and Ordering
 ========================
