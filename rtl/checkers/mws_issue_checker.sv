@@ -38,7 +38,6 @@ module mws_issue_checker
     input logic [   LOCAL_WARPS-1:0] dep_ready,
     input logic [   LOCAL_WARPS-1:0] coll_bound,
     input logic [   LOCAL_WARPS-1:0] short_res,
-    input logic [   LOCAL_WARPS-1:0] tag_out,
     input logic [   LOCAL_WARPS-1:0] follow_wait,
 
     input logic                   issue_valid,
@@ -156,6 +155,15 @@ module mws_issue_checker
   ) < COLL_LSU_QUOTA)
   else $error("issue %0d: LSU quota exceeded", SCHED);
 
+  // SFU and LSU places together leave a collector to other work
+  a_long_cap :
+  assert property (issue_to_coll && (issue_entry.pipe == PIPE_SFU || issue_entry.pipe == PIPE_LSU ||
+                                     (pick & warp_long) != '0)
+                   |-> $countones(
+      sfu_place | lsu_place
+  ) < COLL_LONG_QUOTA)
+  else $error("issue %0d: SFU and LSU places exceed the cap", SCHED);
+
   a_load_tag :
   assert property (issue_to_coll && issue_entry.iclass == CLASS_LOAD |-> tag_avail)
   else $error("issue %0d: load issued without a tag", SCHED);
@@ -164,6 +172,12 @@ module mws_issue_checker
   assert property (issue_to_coll && issue_entry.iclass == CLASS_LOAD && tag_held |->
                    (pick & tag_holder) != '0)
   else $error("issue %0d: load took a tag reserved for another warp", SCHED);
+
+  // A holder offered a tag takes it or lets the reservation go
+  a_tag_hold_brief :
+  assert property (issue_en && tag_avail && (tag_holder & ~pick) != '0 |=>
+                   (tag_holder & $past(tag_holder)) == '0)
+  else $error("issue %0d: reservation kept a free tag for a warp that did not take it", SCHED);
 
   a_tag_holder_onehot :
   assert property ($onehot0(tag_holder))
@@ -191,15 +205,17 @@ module mws_issue_checker
   // Issue bound
   // ---------------------------------------------------------------------------
   // The window counts the cycles a warp stays dependency-ready and unselected.
-  // The scheduler cannot see the pipes, so a missing collector, quota place or
-  // tag stands for a saturated pipe and restarts the window. A wait behind the
-  // follower rule restarts it too, as the bound exempts it.
+  // The scheduler cannot see the pipe ports, so a missing collector or place
+  // stands for a saturated pipe and restarts the window. A load tag counts
+  // only when none is offered to the scheduler, never when the reservation
+  // holds a free one for another warp. A wait behind the follower rule
+  // restarts the window too, as the bound exempts it.
   logic [LOCAL_WARPS-1:0]            behind_wait;
   logic [LOCAL_WARPS-1:0]            exempt;
   logic [LOCAL_WARPS-1:0][AGE_W-1:0] bound_age;
 
   assign behind_wait = live & dep_ready & coll_bound & follow_wait;
-  assign exempt      = {LOCAL_WARPS{!issue_en}} | short_res | tag_out | behind_wait;
+  assign exempt      = {LOCAL_WARPS{!issue_en}} | short_res | behind_wait;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -47,22 +47,33 @@ module mws_pool_checker
   // Reference order
   // ---------------------------------------------------------------------------
   // Cycles as a candidate and the wake flag are kept here without saturation,
-  // apart from the design's own counters and pair bits.
+  // apart from the design's own counters and pair bits. A warp is woken when
+  // its head waited on a long-latency producer outside a barrier in the cycle
+  // before its first cycle as a candidate.
   time_t [NUM_WARPS-1:0] waited;
+  logic  [NUM_WARPS-1:0] woken_q;
   logic  [NUM_WARPS-1:0] woken;
+  logic  [NUM_WARPS-1:0] staying_q;
+  logic  [NUM_WARPS-1:0] long_only_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      waited <= '0;
-      woken  <= '0;
+      waited      <= '0;
+      woken_q     <= '0;
+      staying_q   <= '0;
+      long_only_q <= '0;
     end else begin
       for (int unsigned w = 0; w < NUM_WARPS; w++) begin
         if (candidate[w] && !promote[w] && waited[w] != '1) waited[w] <= waited[w] + 1'b1;
         else if (!candidate[w] || promote[w]) waited[w] <= '0;
       end
-      woken <= (woken | (OWNED & head_valid & long_wait)) & ~promote & ~launch_onehot;
+      woken_q     <= woken;
+      staying_q   <= candidate & ~promote;
+      long_only_q <= head_valid & long_wait & ~barrier & running & ~halted;
     end
   end
+
+  assign woken = candidate & ((staying_q & woken_q) | (~staying_q & long_only_q));
 
   // Classes in order: fresh wake, aged, wake, the rest
   function automatic logic [1:0] class_of(input int unsigned w);

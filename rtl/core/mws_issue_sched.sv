@@ -113,6 +113,7 @@ module mws_issue_sched
   logic     [COLL_PER_SCHED-1:0]             lsu_place;
   logic     [       COUNT_W-1:0]             sfu_count;
   logic     [       COUNT_W-1:0]             lsu_count;
+  logic     [       COUNT_W-1:0]             long_count;
   logic                                      sfu_full;
   logic                                      lsu_full;
   logic                                      follower_held;
@@ -133,15 +134,18 @@ module mws_issue_sched
   assign sfu_place = coll_sfu | (follow_sfu_q & ~coll_free);
   assign lsu_place = coll_lsu | (follow_lsu_q & ~coll_free);
 
+  // The SFU and LSU together leave at least one collector to short-latency work
   always_comb begin
-    sfu_count = '0;
-    lsu_count = '0;
+    sfu_count  = '0;
+    lsu_count  = '0;
+    long_count = '0;
     for (int k = 0; k < COLL_PER_SCHED; k++) begin
-      sfu_count = sfu_count + COUNT_W'(sfu_place[k]);
-      lsu_count = lsu_count + COUNT_W'(lsu_place[k]);
+      sfu_count  = sfu_count + COUNT_W'(sfu_place[k]);
+      lsu_count  = lsu_count + COUNT_W'(lsu_place[k]);
+      long_count = long_count + COUNT_W'(sfu_place[k] | lsu_place[k]);
     end
-    sfu_full = sfu_count >= COUNT_W'(COLL_SFU_QUOTA);
-    lsu_full = lsu_count >= COUNT_W'(COLL_LSU_QUOTA);
+    sfu_full = sfu_count >= COUNT_W'(COLL_SFU_QUOTA) || long_count >= COUNT_W'(COLL_LONG_QUOTA);
+    lsu_full = lsu_count >= COUNT_W'(COLL_LSU_QUOTA) || long_count >= COUNT_W'(COLL_LONG_QUOTA);
   end
 
   assign follower_held = |((follow_sfu_q | follow_lsu_q) & ~coll_free);
@@ -213,6 +217,7 @@ module mws_issue_sched
   logic [LOCAL_WARPS-1:0] lack_tag;
   logic [LOCAL_WARPS-1:0] short_res;
   logic [LOCAL_WARPS-1:0] tag_out;
+  logic [LOCAL_WARPS-1:0] held_out;
   logic [LOCAL_WARPS-1:0] reserved_out;
 
   always_comb begin
@@ -234,10 +239,10 @@ module mws_issue_sched
       short_res[i] = lack_coll[i] || lack_sfu[i] || lack_lsu[i] || lack_tag[i];
 
       tag_out[i] = needs_tag[i] && tag_held && !tag_holder[i];
-      reserved_out[i] = tag_out[i] ||
-          (!reserve_warp_q[i] && ((reserve_q.coll && coll_bound[i]) ||
-                                  (reserve_q.sfu && wants_sfu[i]) ||
-                                  (reserve_q.lsu && wants_lsu[i])));
+      held_out[i] = !reserve_warp_q[i] && ((reserve_q.coll && coll_bound[i]) ||
+                                           (reserve_q.sfu && wants_sfu[i]) ||
+                                           (reserve_q.lsu && wants_lsu[i]));
+      reserved_out[i] = tag_out[i] || held_out[i];
     end
   end
 
@@ -381,13 +386,29 @@ module mws_issue_sched
   // kept for a warp that still waits for a tag or a quota place idles the pipes.
   reserve_t                   reserve_d;
   logic     [LOCAL_WARPS-1:0] top_waiting;
+  logic     [LOCAL_WARPS-1:0] miss_coll;
+  logic     [LOCAL_WARPS-1:0] miss_sfu;
+  logic     [LOCAL_WARPS-1:0] miss_lsu;
+  logic     [LOCAL_WARPS-1:0] miss_tag;
+  logic     [LOCAL_WARPS-1:0] tag_only;
 
   assign top_waiting = top & ~ready;
 
+  // Missing resources, counting those reserved for another warp
   always_comb begin
-    reserve_d.coll = |(top & lack_coll & ~lack_sfu & ~lack_lsu & ~lack_tag & ~tag_out);
-    reserve_d.sfu  = |(top & lack_sfu);
-    reserve_d.lsu  = |(top & lack_lsu);
+    for (int i = 0; i < LOCAL_WARPS; i++) begin
+      miss_coll[i] = lack_coll[i] || (coll_bound[i] && reserve_q.coll && !reserve_warp_q[i]);
+      miss_sfu[i]  = lack_sfu[i] || (wants_sfu[i] && reserve_q.sfu && !reserve_warp_q[i]);
+      miss_lsu[i]  = lack_lsu[i] || (wants_lsu[i] && reserve_q.lsu && !reserve_warp_q[i]);
+      miss_tag[i]  = lack_tag[i] || tag_out[i];
+      tag_only[i]  = needs_tag[i] && !miss_coll[i] && !miss_sfu[i] && !miss_lsu[i];
+    end
+  end
+
+  always_comb begin
+    reserve_d.coll = |(top & miss_coll & ~miss_sfu & ~miss_lsu & ~miss_tag);
+    reserve_d.sfu  = |(top & miss_sfu);
+    reserve_d.lsu  = |(top & miss_lsu);
   end
 
   always_ff @(posedge clk) begin
@@ -400,11 +421,11 @@ module mws_issue_sched
     end
   end
 
-  // The tag reservation is kept block-wide by the issue stage. It stays with
-  // the top warp until it is ready, because the other scheduler would take a
-  // tag freed while this warp still lacks something else.
-  assign tag_keep     = |(top_waiting & needs_tag & tag_holder);
-  assign tag_claim    = |(top_waiting & (lack_tag | tag_out));
+  // The tag reservation is kept block-wide by the issue stage. It is claimed
+  // and kept only while a tag is the one thing the top warp lacks, so a free
+  // tag is never held for a warp that waits for a collector or a place.
+  assign tag_keep     = |(top_waiting & tag_only & tag_holder);
+  assign tag_claim    = |(top_waiting & tag_only & miss_tag);
   assign tag_claimant = top_waiting;
 
   // ---------------------------------------------------------------------------

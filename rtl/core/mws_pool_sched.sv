@@ -210,7 +210,11 @@ module mws_pool_sched
     end else begin
       active_q <= (active_q & ~demote & ~launch_onehot) | promote |
           (launch_direct ? launch_onehot : '0);
-      wake_q <= (wake_q | (OWNED & long_blocked)) & ~promote & ~launch_onehot;
+
+      // A candidate keeps its class. For any other warp the bit tells whether
+      // a long-latency write, not a barrier release, would make it a candidate.
+      wake_q <= (candidate & ~promote & wake_q) |
+          (~candidate & OWNED & long_blocked & ~barrier & ~launch_onehot);
       for (int unsigned w = 0; w < NUM_WARPS; w++) begin
         if (!candidate[w] || promote[w] || launch_onehot[w]) wait_q[w] <= '0;
         else if (!wait_q[w][WAIT_W-1]) wait_q[w] <= wait_q[w] + 1'b1;

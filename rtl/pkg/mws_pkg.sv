@@ -48,6 +48,7 @@ package mws_pkg;
   localparam int unsigned COLL_PER_SCHED    = 4;
   localparam int unsigned COLL_SFU_QUOTA    = 2;
   localparam int unsigned COLL_LSU_QUOTA    = 2;
+  localparam int unsigned COLL_LONG_QUOTA   = 3;
   localparam int unsigned STARVE_CYCLES     = 8;
   localparam int unsigned PROMOTE_PER_CYCLE = 2;
   localparam int unsigned PROMOTE_AGE_LIMIT = 64;

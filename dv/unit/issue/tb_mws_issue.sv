@@ -149,6 +149,7 @@ module tb_mws_issue
   int                     n_follow;
   int                     n_held_out;
   int                     n_follow_quota;
+  int                     n_long_cap;
   int                     n_tag_handover;
 
   function automatic int sched_of(int w);
@@ -392,6 +393,24 @@ module tb_mws_issue
     return n;
   endfunction
 
+  // Collectors taking an SFU place, an LSU place or both
+  function automatic int count_long(int s);
+    int n = 0;
+    for (int k = 0; k < COLL_PER_SCHED; k++) begin
+      automatic int c = s * COLL_PER_SCHED + k;
+      automatic bit busy = !coll.free[c];
+      if (coll.holds_sfu[c] || coll.holds_lsu[c] || (busy && (ref_fsfu[s][k] || ref_flsu[s][k])))
+        n++;
+    end
+    return n;
+  endfunction
+
+  // No place of the pipe: its own quota or the cap on both pipes together
+  function automatic bit no_place(int s, bit sfu);
+    return count_places(s, sfu) >= (sfu ? COLL_SFU_QUOTA : COLL_LSU_QUOTA) ||
+        count_long(s) >= COLL_LONG_QUOTA;
+  endfunction
+
   function automatic bit behind(int w, bit sfu);
     return coll.warp_long[w] && (ref_long_sfu[w] == sfu);
   endfunction
@@ -412,10 +431,30 @@ module tb_mws_issue
     int need = 0;
     if (!collector_bound(w)) return 0;
     if (lowest_free(s) < 0) need |= 1 << RES_COLL;
-    if (wants(w, 1) && count_places(s, 1) >= COLL_SFU_QUOTA) need |= 1 << RES_SFU;
-    if (wants(w, 0) && count_places(s, 0) >= COLL_LSU_QUOTA) need |= 1 << RES_LSU;
+    if (wants(w, 1) && no_place(s, 1)) need |= 1 << RES_SFU;
+    if (wants(w, 0) && no_place(s, 0)) need |= 1 << RES_LSU;
     if (head.entry[w].iclass == CLASS_LOAD && !eff_avail[s]) need |= 1 << RES_TAG;
     return need;
+  endfunction
+
+  // Lacking, counting resources reserved for another warp as missing
+  function automatic int missing(int w);
+    int s = sched_of(w);
+    int need = lacking(w);
+    if (!collector_bound(w)) return 0;
+    if (tag_blocked(w)) need |= 1 << RES_TAG;
+    if (ref_res_warp[s] != w) begin
+      if (ref_res[s][RES_COLL]) need |= 1 << RES_COLL;
+      if (ref_res[s][RES_SFU] && wants(w, 1)) need |= 1 << RES_SFU;
+      if (ref_res[s][RES_LSU] && wants(w, 0)) need |= 1 << RES_LSU;
+    end
+    return need;
+  endfunction
+
+  // A load whose one missing resource is a tag, or that misses nothing
+  function automatic bit tag_only(int w);
+    return collector_bound(w) && head.entry[w].iclass == CLASS_LOAD &&
+        (missing(w) & ~(1 << RES_TAG)) == 0;
   endfunction
 
   function automatic bit collector_bound(int w);
@@ -450,17 +489,8 @@ module tb_mws_issue
     dec_t e = head.entry[w];
     if (e.fault != FAULT_NONE) return 1'b1;
     if (e.iclass == CLASS_CTRL || pred.guard_mask[w] == '0) return sb.guard_ready[w];
-    return sb.dep_ready[w] && !(coll.warp_long[w] && follower_held(
-        sched_of(w)
-    )) && !(behind(
-        w, 1
-    ) && count_places(
-        sched_of(w), 1
-    ) >= COLL_SFU_QUOTA) && !(behind(
-        w, 0
-    ) && count_places(
-        sched_of(w), 0
-    ) >= COLL_LSU_QUOTA);
+    return sb.dep_ready[w] && !(coll.warp_long[w] && follower_held(sched_of(w))) &&
+        !(behind(w, 1) && no_place(sched_of(w), 1)) && !(behind(w, 0) && no_place(sched_of(w), 0));
   endfunction
 
   // Longest wait first, then launch age
@@ -605,8 +635,7 @@ module tb_mws_issue
       for (int r = 0; r < 3; r++) nxt_res[s][r] = 1'b0;
       nxt_res_warp[s] = -1;
       if (top >= 0 && collector_bound(top)) begin
-        automatic int need = lacking(top);
-        if (tag_blocked(top)) need |= 1 << RES_TAG;
+        automatic int need = missing(top);
         nxt_res[s][RES_COLL] = need == (1 << RES_COLL);
         nxt_res[s][RES_SFU]  = need[RES_SFU];
         nxt_res[s][RES_LSU]  = need[RES_LSU];
@@ -623,26 +652,17 @@ module tb_mws_issue
       end
     end
 
-    // Block-wide tag reservation, kept while its warp is the waiting top warp
+    // Block-wide tag reservation, kept while a tag is the one thing its warp,
+    // the waiting top warp, lacks
     nxt_tag_warp = ref_tag_warp;
-    if (!(ref_tag_warp >= 0 && top_of[sched_of(
-            ref_tag_warp
-        )] == ref_tag_warp && collector_bound(
-            ref_tag_warp
-        ) && head.entry[ref_tag_warp].iclass == CLASS_LOAD)) begin
+    if (!(ref_tag_warp >= 0 && top_of[sched_of(ref_tag_warp)] == ref_tag_warp &&
+          tag_only(ref_tag_warp))) begin
       automatic int first = (ref_tag_warp >= 0) ? sched_of(ref_tag_warp) : 0;
       nxt_tag_warp = -1;
       for (int k = NUM_SCHED - 1; k >= 0; k--) begin
         automatic int s = k ^ first;
         automatic int t = top_of[s];
-        if (t >= 0 && collector_bound(
-                t
-            ) && head.entry[t].iclass == CLASS_LOAD && ((lacking(
-                t
-            ) & (1 << RES_TAG)) != 0 || tag_blocked(
-                t
-            )))
-          nxt_tag_warp = t;
+        if (t >= 0 && tag_only(t) && missing(t) == (1 << RES_TAG)) nxt_tag_warp = t;
       end
       if (ref_tag_warp >= 0 && nxt_tag_warp >= 0) n_tag_handover++;
     end
@@ -701,6 +721,11 @@ module tb_mws_issue
         if (follower_held(sched_of(w))) n_held_out++;
         else if (!deps_met(w)) n_follow_quota++;
       end
+      if (unblocked(w) && sb.dep_ready[w] && collector_bound(w) &&
+          count_long(sched_of(w)) >= COLL_LONG_QUOTA &&
+          ((wants(w, 1) && count_places(sched_of(w), 1) < COLL_SFU_QUOTA) ||
+           (wants(w, 0) && count_places(sched_of(w), 0) < COLL_LSU_QUOTA)))
+        n_long_cap++;
     end
   endtask
 
@@ -814,6 +839,7 @@ module tb_mws_issue
     for (int k = 0; k < 4; k++) if (n_res[k] == 0) n_missing++;
     if (n_override == 0 || n_greedy == 0 || n_divergent == 0 || n_hold_block == 0) n_missing++;
     if (n_follow == 0 || n_held_out == 0 || n_follow_quota == 0) n_missing++;
+    if (n_long_cap == 0) n_missing++;
     if (NUM_SCHED == 2 && n_tag_handover == 0) n_missing++;
 
     $display("outcomes coll %0d elided %0d taken %0d fault %0d (divergent %0d)", n_outcome[0],
@@ -826,7 +852,8 @@ module tb_mws_issue
              n_override, n_greedy, n_hold_block, n_res[0], n_res[1], n_res[2], n_res[3]);
     $display("followers of SFU or LSU %0d, blocked by a held follower %0d, short of a place %0d",
              n_follow, n_held_out, n_follow_quota);
-    $display("tag reservation handed over %0d", n_tag_handover);
+    $display("tag reservation handed over %0d, short of a place by the cap on both pipes %0d",
+             n_tag_handover, n_long_cap);
     if (n_missing != 0) begin
       $display("%0d coverage goals not reached", n_missing);
       n_errors++;

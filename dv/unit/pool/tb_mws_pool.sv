@@ -112,6 +112,12 @@ module tb_mws_pool
   bit          ref_wake     [NUM_WARPS];
   int unsigned ref_waited   [NUM_WARPS];
 
+  // Previous cycle: still a candidate, head waited on a long producer outside
+  // a barrier, and a long wait seen since the last promotion or launch
+  bit          ref_stayed   [NUM_WARPS];
+  bit          ref_long_only[NUM_WARPS];
+  bit          ref_long_seen[NUM_WARPS];
+
   // Values of the current cycle
   bit          exp_demote   [NUM_WARPS];
   bit          exp_candidate[NUM_WARPS];
@@ -143,7 +149,9 @@ module tb_mws_pool
     return launch_order[w] < launch_order[other];
   endfunction
 
-  // Promotions by sorting the candidates on class, then time or launch order
+  // Promotions by sorting the candidates on class, then time or launch order.
+  // A warp is a wake candidate when its head waited on a long producer outside
+  // a barrier in the cycle before its first cycle as a candidate.
   task automatic reference();
     for (int unsigned w = 0; w < NUM_WARPS; w++) begin
       exp_demote[w] = ref_active[w] &&
@@ -151,6 +159,7 @@ module tb_mws_pool
       exp_candidate[w] = running_now[w] && slot[w] == SLOT_LIVE && !in_barrier[w] &&
           !ref_active[w] && !blocked_long(w);
       exp_promote[w] = 1'b0;
+      if (!ref_stayed[w]) ref_wake[w] = ref_long_only[w];
     end
     exp_direct = 1'b0;
 
@@ -186,8 +195,10 @@ module tb_mws_pool
       launched = (launch_warp == w);
       if (exp_candidate[w] && !exp_promote[w] && !launched) ref_waited[w]++;
       else ref_waited[w] = 0;
-      if (blocked_long(w)) ref_wake[w] = 1'b1;
-      if (exp_promote[w] || launched) ref_wake[w] = 1'b0;
+      ref_stayed[w]    = exp_candidate[w] && !exp_promote[w] && !launched;
+      ref_long_only[w] = blocked_long(w) && !in_barrier[w] && !launched;
+      if (blocked_long(w)) ref_long_seen[w] = 1'b1;
+      if (exp_promote[w] || launched) ref_long_seen[w] = 1'b0;
       if (exp_demote[w]) ref_active[w] = 1'b0;
       if (exp_promote[w]) ref_active[w] = 1'b1;
       if (launched) ref_active[w] = exp_direct;
@@ -197,8 +208,11 @@ module tb_mws_pool
   task automatic reset_reference();
     for (int unsigned w = 0; w < NUM_WARPS; w++) begin
       ref_active[w] = 1'b0;
-      ref_wake[w]   = 1'b0;
-      ref_waited[w] = 0;
+      ref_wake[w]      = 1'b0;
+      ref_waited[w]    = 0;
+      ref_stayed[w]    = 1'b0;
+      ref_long_only[w] = 1'b0;
+      ref_long_seen[w] = 1'b0;
     end
   endtask
 
@@ -310,6 +324,7 @@ module tb_mws_pool
   int n_demote_long;
   int n_demote_barrier;
   int n_demote_exit;
+  int n_release_after_long;
 
   task automatic mismatch(int cycle, string what);
     n_errors++;
@@ -326,6 +341,7 @@ module tb_mws_pool
       if (candidate[w] !== exp_candidate[w]) mismatch(cycle, $sformatf("warp %0d candidate", w));
       if (exp_promote[w]) begin
         n_class[priority_class(w)]++;
+        if (ref_long_seen[w] && !ref_wake[w]) n_release_after_long++;
         promoted[sched_of(w)]++;
         for (int unsigned x = 0; x < NUM_WARPS; x++) begin
           if (!exp_candidate[x] || exp_promote[x] || priority_class(x) != 1) continue;
@@ -359,6 +375,7 @@ module tb_mws_pool
     n_checks         = 0;
     n_wake_over_aged = 0;
     n_aged_by_wait   = 0;
+    n_release_after_long = 0;
     n_errors         = 0;
     next_order       = 0;
     launch_warp      = NO_WARP;
@@ -399,6 +416,7 @@ module tb_mws_pool
     if (n_wake_over_aged == 0 || n_aged_by_wait == 0) n_missing++;
     if (n_pair == 0 || n_direct == 0 || n_queued_launch == 0) n_missing++;
     if (n_demote_long == 0 || n_demote_barrier == 0 || n_demote_exit == 0) n_missing++;
+    if (n_release_after_long == 0) n_missing++;
 
     $display("promotions fresh wake %0d aged %0d wake %0d other %0d, pairs %0d", n_class[0],
              n_class[1], n_class[2], n_class[3], n_pair);
@@ -406,6 +424,8 @@ module tb_mws_pool
              n_aged_by_wait);
     $display("launches direct %0d queued %0d, demotions long %0d barrier %0d exit %0d", n_direct,
              n_queued_launch, n_demote_long, n_demote_barrier, n_demote_exit);
+    $display("released after a long wait, promoted outside the wake classes %0d",
+             n_release_after_long);
     if (n_missing != 0) begin
       $display("%0d coverage goals not reached", n_missing);
       n_errors++;
