@@ -190,8 +190,15 @@ candidates per cycle. The classes are ranked as follows:
    first.
 2. Aged candidates, which have waited 64 cycles as candidates,
    longest-waiting first.
-3. Other wake candidates, made so by a long-latency write, oldest first.
+3. Other wake candidates, oldest first.
 4. Barrier-release and launch candidates, oldest first.
+
+A warp is a wake candidate only when a long-latency write made it a
+candidate. One bit per warp records, while the warp is not a candidate,
+whether its head waits on a long producer outside a barrier, and a candidate
+keeps the bit it entered with. A warp released from a barrier after its load
+returned is therefore ranked with the barrier-release candidates and cannot
+push a warp woken in the same cycle out of the free slots.
 
 Each candidate has a saturating count of its cycles as a candidate, which
 places it in the first two classes. The longest-waiting order comes from one
@@ -236,13 +243,15 @@ marks a follower with two bits per collector, written at every allocation,
 which name the pipe it waits behind, and a follower counts as held while its
 collector is busy.
 
-At most two collectors per scheduler take SFU places and at most two take LSU
-places. A collector takes a place while it holds an instruction of that pipe
-or a held follower behind one. The pipe a follower waits behind comes from one
+At most two collectors per scheduler take SFU places, at most two take LSU
+places and at most three take either. A collector takes a place while it holds
+an instruction of that pipe or a held follower behind one. The pipe a follower waits behind comes from one
 bit per warp that records whether its last SFU or LSU instruction went to the
 SFU. One bit suffices, because a warp that can be selected has at most one SFU
 or LSU instruction in a collector. With these rules, a busy SFU or LSU ties up
-at most two collectors per scheduler, and exhausted tags hold back none.
+at most two collectors per scheduler, the two together at most three, and
+exhausted tags hold back none. A stalled LSU and a busy SFU therefore still
+leave one collector of each scheduler turning over for ALU work.
 
 The longest-waiting starving warp of each scheduler has the resources it lacks
 reserved from the next cycle. A quota place is reserved whenever the warp
@@ -253,14 +262,16 @@ every cycle, so they end when the warp is selected, leaves the pool or is
 overtaken.
 
 The load tag reservation is one register in the issue stage for the whole
-block, holding the reserving warp. A starving warp that lacks a tag claims it,
-and when both schedulers claim in one cycle the favoured one wins. The holder
-keeps it until it is ready, leaves the pool or is overtaken, even while it
-lacks only a collector, because in variant B the other scheduler would
-otherwise take a tag that frees in the meantime. The holder's scheduler is
-favoured in the tag offer, so that it sees a lone free tag. Every readiness
-term that these rules add comes from registers, which keeps them off the
-select loop.
+block, holding the reserving warp. The top warp claims it only when a tag is
+the one thing it lacks, and when both schedulers claim in one cycle the
+favoured one wins. The holder keeps it while that stays so, and lets it go
+when it is selected, leaves the pool, is overtaken or lacks a collector or a
+place. Free tags held for a warp that cannot use them would otherwise pass
+loads one at a time between the schedulers while the LSU has room. The
+holder's scheduler is favoured in the tag offer, so that it sees a lone free
+tag, and a free tag is kept from other warps in at most one cycle. Every
+readiness term that these rules add comes from registers, which keeps them
+off the select loop.
 
 7. Operand Collection
 =====================
@@ -411,7 +422,8 @@ the Malvasia-WS requirements.
   SFU instruction while that instruction is still in a collector, which would
   otherwise cost the warp 3 cycles. It matters most with 4 warps per scheduler.
   The follower takes a quota place of the pipe it waits behind, so a stalled
-  SFU or LSU never ties up more than two collectors of a scheduler.
+  SFU or LSU never ties up more than two collectors of a scheduler, and the
+  two together never more than three.
 * A woken warp is selectable within 4 cycles of its write when a slot is free.
 * A ready active warp waits at most 16 cycles unless its pipe is saturated.
 
