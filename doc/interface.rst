@@ -863,12 +863,14 @@ of one, and an LSU place when it is a load or store or a follower of one. A
 place of a pipe is available to it when both of these hold:
 
 * Fewer than 2 collectors of the scheduler take a place of that pipe.
-* Fewer than 3 collectors of the scheduler take an SFU place, an LSU place or
-  both.
+* Fewer than 3 collectors of the scheduler take a counted place. A place of
+  the SFU or the LSU is counted in a cycle when the request port of that pipe
+  showed valid high and ready low in the previous cycle.
 
-A stalled SFU or LSU therefore holds at most 2 collectors per scheduler, the
-two pipes together hold at most 3, and at least one collector of each
-scheduler is left for other instructions.
+A stalled SFU or LSU therefore holds at most 2 collectors per scheduler. While
+both are stalled they hold at most 3 together, so at least one collector of
+each scheduler is left for other instructions, and a pipe that takes its
+requests keeps both of its places.
 
 A warp that still has an older SFU or LSU instruction in a collector waits
 behind it, and is not dependency-ready, while the scheduler holds a follower
@@ -916,8 +918,7 @@ from the next cycle, as follows:
   scheduler may take a place of that pipe.
 * A collector is reserved only when it is the one thing the warp lacks, and no
   other warp of the scheduler may then take a collector.
-* A load tag that it lacks is claimed through the load tag reservation below,
-  but only when the tag is the one thing the warp lacks.
+* A load tag that it lacks is claimed through the load tag reservation below.
 
 Collector and place reservations are decided again in every cycle, so each
 lasts only while its warp is the top warp and still lacks the resource.
@@ -925,15 +926,17 @@ lasts only while its warp is the top warp and still lacks the resource.
 One load tag reservation serves the whole block, and it holds tags only while
 they are exhausted for its warp. While it holds, no warp of either scheduler
 other than its own warp may take a tag. A top warp claims it in a cycle in
-which its head is a load and a load tag is the one thing it lacks. The
-reservation holds from the cycle after the claim. It ends after the first
-cycle in which its warp is selected, leaves the active pool, stops being the
-top warp of its scheduler or lacks a collector or a place. Its warp is offered
-every free tag, because its scheduler is favoured. While ``CTRL.ISSUE_EN`` is
-1, the reservation therefore keeps a free tag from other warps in at most one
-cycle, after which it ends. When the reservation ends or is free, the next
-claimant takes it, and when both schedulers claim in one cycle the favoured
-scheduler's warp takes it.
+which its head is a load and no load tag is offered to its scheduler. A free
+tag that the reservation holds for another warp does not make a claim. The
+reservation holds from the cycle after the claim and is kept in every cycle in
+which no tag is offered to its warp, whatever else that warp lacks. It ends
+after the first cycle in which its warp is selected, is offered a tag and not
+selected, leaves the active pool or stops being the top warp of its
+scheduler. Its warp is offered every free tag, because its scheduler is
+favoured, so the reservation keeps a free tag from other warps in at most one
+cycle. When the reservation ends or is free, the next claimant takes it, and
+when both schedulers claim in one cycle the favoured scheduler's warp takes
+it.
 
 9.4 Bounds
 ----------
@@ -942,9 +945,14 @@ A pipe is saturated in a cycle when its request port shows valid high and
 ready low. For a load, the LSU also counts as saturated in a cycle in which
 no load tag is offered to the warp's scheduler (section 9.2). This is the case
 when all 32 tags are in use, and in variant B also when exactly one is free
-and the other scheduler is favoured. A free tag that the load tag reservation
-holds for another warp does not make the LSU saturated, and neither does a
-missing collector or place.
+and the other scheduler is favoured. For an instruction bound for a
+collector, the collectors count as saturated in a cycle in which no collector
+of the warp's scheduler is free, or every free one is reserved for another
+warp (section 9.3). A collector turns around in 3 cycles at best and bank
+reads serialize, so collectors that hold instructions waiting on their banks
+or their pipes cannot serve 8 warps within the bound. A free tag that the load
+tag reservation holds for another warp does not count as saturation, and
+neither does a missing place.
 
 The following bounds hold and are checked by assertions:
 
@@ -963,8 +971,9 @@ The following bounds hold and are checked by assertions:
   earlier, and older wake candidates that became candidates in the same
   cycle, rank ahead of it (section 9.1).
 
-The first two bounds hold when ``CTRL.ISSUE_EN`` stays 1 and the pipe of the
-head instruction is not saturated in any cycle of the window. A warp is also
+The first two bounds hold when ``CTRL.ISSUE_EN`` stays 1 and neither the pipe
+of the head instruction nor, for an instruction bound for a collector, the
+collectors are saturated in any cycle of the window. A warp is also
 exempt while it waits behind an older SFU or LSU instruction (section 9.2),
 and the window starts again when that wait ends. The wait count does not run
 during such a wait, which outlasts a few cycles only while an older SFU or LSU
