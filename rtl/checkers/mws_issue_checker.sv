@@ -37,8 +37,18 @@ module mws_issue_checker
     input logic [   LOCAL_WARPS-1:0] live,
     input logic [   LOCAL_WARPS-1:0] dep_ready,
     input logic [   LOCAL_WARPS-1:0] coll_bound,
-    input logic [   LOCAL_WARPS-1:0] short_res,
     input logic [   LOCAL_WARPS-1:0] follow_wait,
+    input logic [   LOCAL_WARPS-1:0] top,
+    input logic [   LOCAL_WARPS-1:0] needs_sfu,
+    input logic [   LOCAL_WARPS-1:0] needs_lsu,
+    input logic [   LOCAL_WARPS-1:0] needs_tag,
+    input logic [   LOCAL_WARPS-1:0] lack_tag,
+    input logic [   LOCAL_WARPS-1:0] miss_coll,
+    input logic                      alu_saturated,
+    input logic                      sfu_saturated,
+    input logic                      lsu_saturated,
+    input logic                      sfu_saturated_q,
+    input logic                      lsu_saturated_q,
 
     input logic                   issue_valid,
     input logic   [   WARP_W-1:0] issue_warp,
@@ -155,12 +165,12 @@ module mws_issue_checker
   ) < COLL_LSU_QUOTA)
   else $error("issue %0d: LSU quota exceeded", SCHED);
 
-  // SFU and LSU places together leave a collector to other work
+  // Places of pipes that refused a request last cycle leave a collector free
   a_long_cap :
   assert property (issue_to_coll && (issue_entry.pipe == PIPE_SFU || issue_entry.pipe == PIPE_LSU ||
                                      (pick & warp_long) != '0)
                    |-> $countones(
-      sfu_place | lsu_place
+      (sfu_place & {COLL_PER_SCHED{sfu_saturated_q}}) | (lsu_place & {COLL_PER_SCHED{lsu_saturated_q}})
   ) < COLL_LONG_QUOTA)
   else $error("issue %0d: SFU and LSU places exceed the cap", SCHED);
 
@@ -173,10 +183,24 @@ module mws_issue_checker
                    (pick & tag_holder) != '0)
   else $error("issue %0d: load took a tag reserved for another warp", SCHED);
 
+  // A reservation is claimed only while no tag is offered to the scheduler
+  a_tag_claim_exhausted :
+  assert property ((tag_holder & ~$past(tag_holder)) != '0 |-> !$past(tag_avail))
+  else $error("issue %0d: tag reservation claimed while a tag was offered", SCHED);
+
+  // A top holder that is offered no tag keeps the reservation
+  a_tag_kept :
+  assert property ((tag_holder & top & needs_tag & ~pick) != '0 && !tag_avail |=>
+                   tag_holder == $past(
+      tag_holder
+  ))
+  else $error("issue %0d: tag reservation ended while no tag was offered", SCHED);
+
   // A holder offered a tag takes it or lets the reservation go
   a_tag_hold_brief :
-  assert property (issue_en && tag_avail && (tag_holder & ~pick) != '0 |=>
-                   (tag_holder & $past(tag_holder)) == '0)
+  assert property (issue_en && tag_avail && (tag_holder & ~pick) != '0 |=> (tag_holder & $past(
+      tag_holder
+  )) == '0)
   else $error("issue %0d: reservation kept a free tag for a warp that did not take it", SCHED);
 
   a_tag_holder_onehot :
@@ -205,17 +229,25 @@ module mws_issue_checker
   // Issue bound
   // ---------------------------------------------------------------------------
   // The window counts the cycles a warp stays dependency-ready and unselected.
-  // The scheduler cannot see the pipe ports, so a missing collector or place
-  // stands for a saturated pipe and restarts the window. A load tag counts
-  // only when none is offered to the scheduler, never when the reservation
-  // holds a free one for another warp. A wait behind the follower rule
-  // restarts the window too, as the bound exempts it.
+  // It restarts on a saturated resource of the head: its pipe port refusing a
+  // request, no tag offered for a load, or no collector free for it. A missing
+  // place or a free tag held for another warp does not restart it. A wait
+  // behind the follower rule restarts it too, as the bound exempts it.
   logic [LOCAL_WARPS-1:0]            behind_wait;
+  logic [LOCAL_WARPS-1:0]            saturated;
   logic [LOCAL_WARPS-1:0]            exempt;
   logic [LOCAL_WARPS-1:0][AGE_W-1:0] bound_age;
 
+  always_comb begin
+    for (int i = 0; i < LOCAL_WARPS; i++) begin
+      saturated[i] = (needs_sfu[i] && sfu_saturated) || (needs_lsu[i] && lsu_saturated) ||
+          (needs_tag[i] && lack_tag[i]) || miss_coll[i] ||
+          (coll_bound[i] && !needs_sfu[i] && !needs_lsu[i] && alu_saturated);
+    end
+  end
+
   assign behind_wait = live & dep_ready & coll_bound & follow_wait;
-  assign exempt      = {LOCAL_WARPS{!issue_en}} | short_res | behind_wait;
+  assign exempt      = {LOCAL_WARPS{!issue_en}} | saturated | behind_wait;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

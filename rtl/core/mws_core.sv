@@ -255,6 +255,9 @@ module mws_core
       .coll         (coll_bus),
       .ldtag        (ldtag_bus),
       .issue        (issue_bus),
+      .alu_saturated(alu_req_valid & ~alu_req_ready),
+      .sfu_saturated(sfu_req_valid && !sfu_req_ready),
+      .lsu_saturated(lsu_req_valid && !lsu_req_ready),
       .ready        (warp_ready),
       .dep_ready_any(warp_dep_ready)
   );

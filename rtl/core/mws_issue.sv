@@ -22,6 +22,10 @@ module mws_issue
     mws_ldtag_if.issue ldtag,
     mws_issue_if.issue issue,
 
+    input logic [NUM_SCHED-1:0] alu_saturated,
+    input logic                 sfu_saturated,
+    input logic                 lsu_saturated,
+
     output logic [NUM_WARPS-1:0] ready,
     output logic [NUM_WARPS-1:0] dep_ready_any
 );
@@ -178,6 +182,9 @@ module mws_issue
         .tag             (tag_offer[s]),
         .tag_held        (tag_held),
         .tag_holder      (tag_res_q[s]),
+        .alu_saturated   (alu_saturated[s]),
+        .sfu_saturated   (sfu_saturated),
+        .lsu_saturated   (lsu_saturated),
         .issue_valid     (issue.valid[s]),
         .issue_warp      (issue.warp[s]),
         .issue_entry     (issue_entry),

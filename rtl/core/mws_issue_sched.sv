@@ -47,6 +47,14 @@ module mws_issue_sched
     input logic                      tag_held,
     input logic [   LOCAL_WARPS-1:0] tag_holder,
 
+    // Pipe request ports showing valid high and ready low
+    // The ALU flag is read only by the bound checker
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic alu_saturated,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic sfu_saturated,
+    input logic lsu_saturated,
+
     // Issue
     output logic                                   issue_valid,
     output logic   [    WARP_W-1:0]                issue_warp,
@@ -102,6 +110,8 @@ module mws_issue_sched
   logic     [   LOCAL_WARPS-1:0]             long_sfu_q;
   logic     [COLL_PER_SCHED-1:0]             follow_sfu_q;
   logic     [COLL_PER_SCHED-1:0]             follow_lsu_q;
+  logic                                      sfu_saturated_q;
+  logic                                      lsu_saturated_q;
 
   // ---------------------------------------------------------------------------
   // Shared resources
@@ -134,15 +144,28 @@ module mws_issue_sched
   assign sfu_place = coll_sfu | (follow_sfu_q & ~coll_free);
   assign lsu_place = coll_lsu | (follow_lsu_q & ~coll_free);
 
-  // The SFU and LSU together leave at least one collector to short-latency work
+  // Stalled SFU and LSU together leave at least one collector to other work.
+  // Only places of a pipe that refused a request in the previous cycle count
+  // against the cap, so a pipe that takes its requests keeps both places.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sfu_saturated_q <= 1'b0;
+      lsu_saturated_q <= 1'b0;
+    end else begin
+      sfu_saturated_q <= sfu_saturated;
+      lsu_saturated_q <= lsu_saturated;
+    end
+  end
+
   always_comb begin
     sfu_count  = '0;
     lsu_count  = '0;
     long_count = '0;
     for (int k = 0; k < COLL_PER_SCHED; k++) begin
-      sfu_count  = sfu_count + COUNT_W'(sfu_place[k]);
-      lsu_count  = lsu_count + COUNT_W'(lsu_place[k]);
-      long_count = long_count + COUNT_W'(sfu_place[k] | lsu_place[k]);
+      sfu_count = sfu_count + COUNT_W'(sfu_place[k]);
+      lsu_count = lsu_count + COUNT_W'(lsu_place[k]);
+      long_count = long_count +
+          COUNT_W'((sfu_place[k] && sfu_saturated_q) || (lsu_place[k] && lsu_saturated_q));
     end
     sfu_full = sfu_count >= COUNT_W'(COLL_SFU_QUOTA) || long_count >= COUNT_W'(COLL_LONG_QUOTA);
     lsu_full = lsu_count >= COUNT_W'(COLL_LSU_QUOTA) || long_count >= COUNT_W'(COLL_LONG_QUOTA);
@@ -390,7 +413,6 @@ module mws_issue_sched
   logic     [LOCAL_WARPS-1:0] miss_sfu;
   logic     [LOCAL_WARPS-1:0] miss_lsu;
   logic     [LOCAL_WARPS-1:0] miss_tag;
-  logic     [LOCAL_WARPS-1:0] tag_only;
 
   assign top_waiting = top & ~ready;
 
@@ -401,7 +423,6 @@ module mws_issue_sched
       miss_sfu[i]  = lack_sfu[i] || (wants_sfu[i] && reserve_q.sfu && !reserve_warp_q[i]);
       miss_lsu[i]  = lack_lsu[i] || (wants_lsu[i] && reserve_q.lsu && !reserve_warp_q[i]);
       miss_tag[i]  = lack_tag[i] || tag_out[i];
-      tag_only[i]  = needs_tag[i] && !miss_coll[i] && !miss_sfu[i] && !miss_lsu[i];
     end
   end
 
@@ -422,10 +443,10 @@ module mws_issue_sched
   end
 
   // The tag reservation is kept block-wide by the issue stage. It is claimed
-  // and kept only while a tag is the one thing the top warp lacks, so a free
-  // tag is never held for a warp that waits for a collector or a place.
-  assign tag_keep     = |(top_waiting & tag_only & tag_holder);
-  assign tag_claim    = |(top_waiting & tag_only & miss_tag);
+  // and kept only while no tag is offered to the top warp, so a free tag is
+  // held at most one cycle for a warp that waits for a collector or a place.
+  assign tag_keep     = |(top_waiting & needs_tag & lack_tag & tag_holder);
+  assign tag_claim    = |(top_waiting & needs_tag & lack_tag);
   assign tag_claimant = top_waiting;
 
   // ---------------------------------------------------------------------------

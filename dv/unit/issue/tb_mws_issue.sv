@@ -24,6 +24,13 @@ module tb_mws_issue
   logic                 clk;
   logic                 rst_n;
   logic                 issue_en;
+  logic [NUM_SCHED-1:0] alu_saturated;
+  logic                 sfu_saturated;
+  logic                 lsu_saturated;
+
+  // Pipe refusals of the previous cycle, which select the places under the cap
+  bit                   ref_sfu_saturated;
+  bit                   ref_lsu_saturated;
   logic [NUM_WARPS-1:0] ready;
   logic [NUM_WARPS-1:0] dep_ready_any;
 
@@ -61,6 +68,9 @@ module tb_mws_issue
       .coll         (coll),
       .ldtag        (ldtag),
       .issue        (issue),
+      .alu_saturated(alu_saturated),
+      .sfu_saturated(sfu_saturated),
+      .lsu_saturated(lsu_saturated),
       .ready        (ready),
       .dep_ready_any(dep_ready_any)
   );
@@ -358,9 +368,12 @@ module tb_mws_issue
       coll.conflict[c]  = !coll.free[c] && chance(30);
     end
     for (int s = 0; s < NUM_SCHED; s++) begin
-      ldtag.avail[s] = chance(pct_tag);
-      ldtag.tag[s]   = LOAD_TAG_W'($urandom);
+      ldtag.avail[s]   = chance(pct_tag);
+      ldtag.tag[s]     = LOAD_TAG_W'($urandom);
+      alu_saturated[s] = chance(5);
     end
+    sfu_saturated = chance(60);
+    lsu_saturated = chance(50);
 
     if (!issue_en) issue_en = chance(30);
     else issue_en = !chance(pct_disable);
@@ -393,14 +406,15 @@ module tb_mws_issue
     return n;
   endfunction
 
-  // Collectors taking an SFU place, an LSU place or both
+  // Collectors taking a place of a pipe that refused a request last cycle
   function automatic int count_long(int s);
     int n = 0;
     for (int k = 0; k < COLL_PER_SCHED; k++) begin
       automatic int c = s * COLL_PER_SCHED + k;
       automatic bit busy = !coll.free[c];
-      if (coll.holds_sfu[c] || coll.holds_lsu[c] || (busy && (ref_fsfu[s][k] || ref_flsu[s][k])))
-        n++;
+      automatic bit sfu = coll.holds_sfu[c] || (busy && ref_fsfu[s][k]);
+      automatic bit lsu = coll.holds_lsu[c] || (busy && ref_flsu[s][k]);
+      if ((sfu && ref_sfu_saturated) || (lsu && ref_lsu_saturated)) n++;
     end
     return n;
   endfunction
@@ -451,10 +465,9 @@ module tb_mws_issue
     return need;
   endfunction
 
-  // A load whose one missing resource is a tag, or that misses nothing
-  function automatic bit tag_only(int w);
-    return collector_bound(w) && head.entry[w].iclass == CLASS_LOAD &&
-        (missing(w) & ~(1 << RES_TAG)) == 0;
+  // A load whose scheduler is offered no tag
+  function automatic bit tag_exhausted(int w);
+    return collector_bound(w) && head.entry[w].iclass == CLASS_LOAD && !eff_avail[sched_of(w)];
   endfunction
 
   function automatic bit collector_bound(int w);
@@ -652,17 +665,17 @@ module tb_mws_issue
       end
     end
 
-    // Block-wide tag reservation, kept while a tag is the one thing its warp,
-    // the waiting top warp, lacks
+    // Block-wide tag reservation, claimed and kept by the waiting top warp
+    // while no tag is offered to it
     nxt_tag_warp = ref_tag_warp;
     if (!(ref_tag_warp >= 0 && top_of[sched_of(ref_tag_warp)] == ref_tag_warp &&
-          tag_only(ref_tag_warp))) begin
+          tag_exhausted(ref_tag_warp))) begin
       automatic int first = (ref_tag_warp >= 0) ? sched_of(ref_tag_warp) : 0;
       nxt_tag_warp = -1;
       for (int k = NUM_SCHED - 1; k >= 0; k--) begin
         automatic int s = k ^ first;
         automatic int t = top_of[s];
-        if (t >= 0 && tag_only(t) && missing(t) == (1 << RES_TAG)) nxt_tag_warp = t;
+        if (t >= 0 && tag_exhausted(t)) nxt_tag_warp = t;
       end
       if (ref_tag_warp >= 0 && nxt_tag_warp >= 0) n_tag_handover++;
     end
@@ -684,9 +697,13 @@ module tb_mws_issue
       end
     end
     ref_tag_warp = -1;
+    ref_sfu_saturated = 1'b0;
+    ref_lsu_saturated = 1'b0;
   endtask
 
   task automatic commit_reference();
+    ref_sfu_saturated = sfu_saturated;
+    ref_lsu_saturated = lsu_saturated;
     for (int w = 0; w < NUM_WARPS; w++) begin
       ref_wait[w]     = nxt_wait[w];
       ref_hold[w]     = nxt_hold[w];
