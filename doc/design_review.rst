@@ -11,12 +11,11 @@ concrete cases through it and kept only faults they could show. A second
 review of the revised plan added cases S1 to S5. The block as built departs
 from the plan in a few places, so a third review by a reviewer who had no part
 in the design read the requirements, the plan and the as-built documents and
-added cases S6 to S15. A review of those fixes added S16 to S18, of which S16
-and S18 are still open. Every fix below is part of the Malvasia-WS Interface
-Specification and the Malvasia-WS Microarchitecture. The last column names the
-tests that cover each case. Every one of them is in the suite that ``make
-test`` runs, and they passed in the run recorded in the test plan, except
-where a row says the case is open.
+added cases S6 to S15. A review of those fixes added S16 to S18, and a review
+of their fixes added S19 to S23. Every fix below is part of the Malvasia-WS Interface Specification and the Malvasia-WS
+Microarchitecture. The last column names the tests that cover each case.
+Every one of them is in the suite that ``make test`` runs, and they passed in
+the run recorded in the test plan, except where a row says the case is open.
 
 2. Findings
 ===========
@@ -256,9 +255,15 @@ test that covers it.
        wait on the two pipes, and an ALU warp that waits behind nothing waits
        18 to 24 cycles, over the 16-cycle bound.
      - Medium
-     - Open. The suggested fix caps the SFU and LSU places of a scheduler at
-       three together. It is listed as a known issue.
-     - No test yet
+     - At most three collectors of a scheduler take places of pipes that
+       refused a request in the previous cycle, so a stalled LSU and a busy
+       SFU leave one collector to other work (S20 limits the cap to such
+       pipes). A warp behind an older SFU or LSU instruction waits while the
+       cap leaves no place of that pipe, and a top warp short of a place
+       through the cap reserves that pipe's places. The bound itself is met
+       through S19.
+     - ``quota_cap`` in both variants, ``random_stress``, the issue-bound
+       assertion
    * - S17
      - The wake bound did not exclude a warp that still waits at a barrier
        when its load is written, so a checker written from the text fires.
@@ -271,7 +276,55 @@ test that covers it.
        rank ahead of a warp woken in the same cycle and push it past the
        4-cycle bound.
      - Low
-     - Open. The suggested fix defines a wake candidate as one made a
-       candidate by a long-latency write and puts released warps in the
-       release class. It is listed as a known issue.
-     - No test yet
+     - A candidate is a wake candidate only when its head waited on a
+       long-latency producer outside a barrier in the cycle before it became
+       a candidate. Released warps rank with the barrier-release candidates.
+     - ``release_wake``, ``random_stress``, the wake-bound checker
+   * - S19
+     - The LSU takes no request for 400 cycles and the SFU is nearly never
+       ready. Three collectors hold stores and an RCP, six ALU warps share the
+       fourth, which frees every third cycle, and each waits 17 cycles. Eight
+       warps whose IMADs read one bank wait up to 24 cycles with no SFU or
+       LSU traffic at all.
+     - Medium
+     - No scheduling rule serves 8 warps from collectors that turn around in
+       3 cycles at best. The issue bound counts a cycle in which no collector
+       of the warp's scheduler is free for it as saturated, and the cap stays
+       for throughput.
+     - ``cap_alu_share``, ``bank_bound_alu``, the issue-bound assertion
+   * - S20
+     - Two RCPs hold SFU places against an SFU that is nearly never ready,
+       while the LSU is idle. The cap of three leaves loads one LSU place, so
+       a load warp waits 20 cycles with tags free and a collector empty.
+     - Medium
+     - Only places of a pipe whose request port showed valid high and ready
+       low in the previous cycle count against the cap, so a pipe that takes
+       its requests keeps both of its places.
+     - ``cap_load_share``
+   * - S21
+     - In the convolution of variant B, both schedulers are offered tags, yet
+       the tag reservation passes between them in every cycle, because the
+       other scheduler's top warp claims whenever the free tag is reserved
+       for the holder.
+     - Low
+     - A top warp claims the reservation only in a cycle in which no tag is
+       offered to its scheduler.
+     - ``perf_conv`` in variant B, the claim assertion of the issue checker
+   * - S22
+     - Variant B with all tags held by scheduler 1. The holder on scheduler 0
+       loses the reservation whenever it lacks a collector, so scheduler 1
+       takes every returning tag and the warp waits 115 cycles.
+     - Medium
+     - The reservation is kept in every cycle in which no tag is offered to
+       its warp, whatever else it lacks, and ends after a cycle in which its
+       warp is offered a tag and not selected.
+     - ``tag_collector_loss``, the keep assertion of the issue checker
+   * - S23
+     - The issue-bound assertion exempted every missing collector or place,
+       and the testbench exempted a lone free tag in variant B for both
+       schedulers, so neither checked the exemption as the specification
+       states it.
+     - Low
+     - Both follow section 9.4 as revised for S19 and S20. The assertion
+       sees the pipe request ports, the tag offer and the free collectors.
+     - ``cap_alu_share``, ``cap_load_share``, ``bank_bound_alu``
