@@ -867,10 +867,13 @@ place of a pipe is available to it when both of these hold:
   the SFU or the LSU is counted in a cycle when the request port of that pipe
   showed valid high and ready low in the previous cycle.
 
-A stalled SFU or LSU therefore holds at most 2 collectors per scheduler. While
-both are stalled they hold at most 3 together, so at least one collector of
-each scheduler is left for other instructions, and a pipe that takes its
-requests keeps both of its places.
+A stalled SFU or LSU therefore holds at most 2 collectors per scheduler, and a
+pipe that takes its requests keeps both of its places. A stalled LSU beside a
+busy SFU gets no third place between them, so a collector of the scheduler is
+left for other instructions. Places taken while a pipe still took its requests
+stay with their instructions when it stalls, so the two pipes can still hold
+all 4 collectors of a scheduler for a while. The issue bound counts such
+cycles as saturated (section 9.4).
 
 A warp that still has an older SFU or LSU instruction in a collector waits
 behind it, and is not dependency-ready, while the scheduler holds a follower
