@@ -868,9 +868,9 @@ place of a pipe is available to it when both of these hold:
   showed valid high and ready low in the previous cycle.
 
 A stalled SFU or LSU therefore holds at most 2 collectors per scheduler, and a
-pipe that takes its requests keeps both of its places. A stalled LSU beside a
-busy SFU gets no third place between them, so a collector of the scheduler is
-left for other instructions. Places taken while a pipe still took its requests
+pipe that takes its requests keeps both of its places. While both pipes refuse
+requests, they get no more than 3 places between them, so a collector of the
+scheduler is left for other instructions. Places taken while a pipe still took its requests
 stay with their instructions when it stalls, so the two pipes can still hold
 all 4 collectors of a scheduler for a while. The issue bound counts such
 cycles as saturated (section 9.4).
