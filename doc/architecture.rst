@@ -243,15 +243,21 @@ marks a follower with two bits per collector, written at every allocation,
 which name the pipe it waits behind, and a follower counts as held while its
 collector is busy.
 
-At most two collectors per scheduler take SFU places, at most two take LSU
-places and at most three take either. A collector takes a place while it holds
-an instruction of that pipe or a held follower behind one. The pipe a follower waits behind comes from one
+At most two collectors per scheduler take SFU places and at most two take LSU
+places. A collector takes a place while it holds an instruction of that pipe
+or a held follower behind one. A third rule caps at three the collectors that
+hold places of pipes whose request port refused a request in the previous
+cycle. Two registered bits, one per pipe, feed the cap from the ports, so it
+stays off the select loop, and a pipe that takes its requests keeps both of
+its places. The pipe a follower waits behind comes from one
 bit per warp that records whether its last SFU or LSU instruction went to the
 SFU. One bit suffices, because a warp that can be selected has at most one SFU
 or LSU instruction in a collector. With these rules, a busy SFU or LSU ties up
-at most two collectors per scheduler, the two together at most three, and
-exhausted tags hold back none. A stalled LSU and a busy SFU therefore still
-leave one collector of each scheduler turning over for ALU work.
+at most two collectors per scheduler, and exhausted tags hold back none. A
+stalled LSU beside a busy SFU gets no fourth collector, so one collector of
+each scheduler keeps turning over for ALU work. One collector serves six ALU
+warps only about every 18 cycles, so the issue bound counts a cycle without a
+free collector as saturated, as it counts a stalled pipe.
 
 The longest-waiting starving warp of each scheduler has the resources it lacks
 reserved from the next cycle. A quota place is reserved whenever the warp
@@ -262,12 +268,15 @@ every cycle, so they end when the warp is selected, leaves the pool or is
 overtaken.
 
 The load tag reservation is one register in the issue stage for the whole
-block, holding the reserving warp. The top warp claims it only when a tag is
-the one thing it lacks, and when both schedulers claim in one cycle the
-favoured one wins. The holder keeps it while that stays so, and lets it go
-when it is selected, leaves the pool, is overtaken or lacks a collector or a
-place. Free tags held for a warp that cannot use them would otherwise pass
-loads one at a time between the schedulers while the LSU has room. The
+block, holding the reserving warp. The top warp claims it only in a cycle in
+which no tag is offered to its scheduler, and when both schedulers claim in
+one cycle the favoured one wins. The holder keeps it while no tag is offered
+to it, also while it lacks a collector or a place, because the other
+scheduler would otherwise take every tag that returns meanwhile. It lets it
+go after it is selected, leaves the pool, is overtaken or is offered a tag and
+not selected. A claim made only because the free tags were reserved for the
+holder would pass the reservation between the schedulers in every cycle, and
+a holder kept while tags are free would let loads go one at a time. The
 holder's scheduler is favoured in the tag offer, so that it sees a lone free
 tag, and a free tag is kept from other warps in at most one cycle. Every
 readiness term that these rules add comes from registers, which keeps them
