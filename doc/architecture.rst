@@ -431,10 +431,11 @@ the Malvasia-WS requirements.
   SFU instruction while that instruction is still in a collector, which would
   otherwise cost the warp 3 cycles. It matters most with 4 warps per scheduler.
   The follower takes a quota place of the pipe it waits behind, so a stalled
-  SFU or LSU never ties up more than two collectors of a scheduler, and the
-  two together never more than three.
+  SFU or LSU never ties up more than two collectors of a scheduler, and two
+  stalled pipes get no fourth one.
 * A woken warp is selectable within 4 cycles of its write when a slot is free.
-* A ready active warp waits at most 16 cycles unless its pipe is saturated.
+* A ready active warp waits at most 16 cycles unless its pipe or the
+  collectors of its scheduler are saturated.
 
 15. Timing
 ==========
