@@ -190,8 +190,15 @@ candidates per cycle. The classes are ranked as follows:
    first.
 2. Aged candidates, which have waited 64 cycles as candidates,
    longest-waiting first.
-3. Other wake candidates, made so by a long-latency write, oldest first.
+3. Other wake candidates, oldest first.
 4. Barrier-release and launch candidates, oldest first.
+
+A warp is a wake candidate only when a long-latency write made it a
+candidate. One bit per warp records, while the warp is not a candidate,
+whether its head waits on a long producer outside a barrier, and a candidate
+keeps the bit it entered with. A warp released from a barrier after its load
+returned is therefore ranked with the barrier-release candidates and cannot
+push a warp woken in the same cycle out of the free slots.
 
 Each candidate has a saturating count of its cycles as a candidate, which
 places it in the first two classes. The longest-waiting order comes from one
@@ -238,11 +245,19 @@ collector is busy.
 
 At most two collectors per scheduler take SFU places and at most two take LSU
 places. A collector takes a place while it holds an instruction of that pipe
-or a held follower behind one. The pipe a follower waits behind comes from one
+or a held follower behind one. A third rule caps at three the collectors that
+hold places of pipes whose request port refused a request in the previous
+cycle. Two registered bits, one per pipe, feed the cap from the ports, so it
+stays off the select loop, and a pipe that takes its requests keeps both of
+its places. The pipe a follower waits behind comes from one
 bit per warp that records whether its last SFU or LSU instruction went to the
 SFU. One bit suffices, because a warp that can be selected has at most one SFU
 or LSU instruction in a collector. With these rules, a busy SFU or LSU ties up
-at most two collectors per scheduler, and exhausted tags hold back none.
+at most two collectors per scheduler, and exhausted tags hold back none. A
+stalled LSU beside a busy SFU gets no fourth collector, so one collector of
+each scheduler keeps turning over for ALU work. One collector serves six ALU
+warps only about every 18 cycles, so the issue bound counts a cycle without a
+free collector as saturated, as it counts a stalled pipe.
 
 The longest-waiting starving warp of each scheduler has the resources it lacks
 reserved from the next cycle. A quota place is reserved whenever the warp
@@ -253,14 +268,19 @@ every cycle, so they end when the warp is selected, leaves the pool or is
 overtaken.
 
 The load tag reservation is one register in the issue stage for the whole
-block, holding the reserving warp. A starving warp that lacks a tag claims it,
-and when both schedulers claim in one cycle the favoured one wins. The holder
-keeps it until it is ready, leaves the pool or is overtaken, even while it
-lacks only a collector, because in variant B the other scheduler would
-otherwise take a tag that frees in the meantime. The holder's scheduler is
-favoured in the tag offer, so that it sees a lone free tag. Every readiness
-term that these rules add comes from registers, which keeps them off the
-select loop.
+block, holding the reserving warp. The top warp claims it only in a cycle in
+which no tag is offered to its scheduler, and when both schedulers claim in
+one cycle the favoured one wins. The holder keeps it while no tag is offered
+to it, also while it lacks a collector or a place, because the other
+scheduler would otherwise take every tag that returns meanwhile. It lets it
+go after it is selected, leaves the pool, is overtaken or is offered a tag and
+not selected. A claim made only because the free tags were reserved for the
+holder would pass the reservation between the schedulers in every cycle, and
+a holder kept while tags are free would let loads go one at a time. The
+holder's scheduler is favoured in the tag offer, so that it sees a lone free
+tag, and a free tag is kept from other warps in at most one cycle. Every
+readiness term that these rules add comes from registers, which keeps them
+off the select loop.
 
 7. Operand Collection
 =====================
@@ -411,9 +431,11 @@ the Malvasia-WS requirements.
   SFU instruction while that instruction is still in a collector, which would
   otherwise cost the warp 3 cycles. It matters most with 4 warps per scheduler.
   The follower takes a quota place of the pipe it waits behind, so a stalled
-  SFU or LSU never ties up more than two collectors of a scheduler.
+  SFU or LSU never ties up more than two collectors of a scheduler, and two
+  stalled pipes get no fourth one.
 * A woken warp is selectable within 4 cycles of its write when a slot is free.
-* A ready active warp waits at most 16 cycles unless its pipe is saturated.
+* A ready active warp waits at most 16 cycles unless its pipe or the
+  collectors of its scheduler are saturated.
 
 15. Timing
 ==========
