@@ -41,6 +41,8 @@ module mws_tb_pool_check
 
   localparam int unsigned WAKE_BOUND = 4;
   localparam int unsigned DEP_READY_BOUND = 16;
+  localparam int unsigned PIPE_PLACES = 2;
+  localparam int unsigned LONG_PLACES = 3;
 
   // The aged class is judged from the trace candidate bit, which may lag or
   // lead the scheduler's own age count by a cycle, so both sides get margin.
@@ -61,6 +63,7 @@ module mws_tb_pool_check
     int unsigned pc;
     pipe_t       pipe;
     bit          follower;
+    pipe_t       behind;
   } held_t;
 
   // ---------------------------------------------------------------------------
@@ -164,6 +167,14 @@ module mws_tb_pool_check
   bit          last_was_compare[NUM_WARPS];
   bit [2:0]    last_compare_reg[NUM_WARPS];
 
+  // Candidate class, and long-latency writes of the last two cycles
+  bit          wake_class      [NUM_WARPS];
+  bit          class_known     [NUM_WARPS];
+  bit [1:0]    head_waited     [NUM_WARPS];
+  bit          barrier_left    [NUM_WARPS];
+  longint      last_release    [NUM_SCHED];
+  int unsigned release_size    [NUM_SCHED];
+
   // Armed wake bounds
   bit          wake_armed      [NUM_WARPS];
   bit          wake_applies    [NUM_WARPS];
@@ -190,6 +201,7 @@ module mws_tb_pool_check
 
   int unsigned tag_warp        [LOAD_TAGS];
   int unsigned tags_in_use;
+  int          tag_holder;
   int unsigned launch_count;
   longint      cycle;
 
@@ -226,6 +238,16 @@ module mws_tb_pool_check
   int unsigned longest_candidate;
   int unsigned record_bypasses;
   int unsigned records_pushed;
+  int unsigned cap_meetings;
+  int unsigned longest_alu_wait;
+  int unsigned release_wakes;
+  int unsigned barrier_releases;
+  int unsigned lsu_saturated_cycles;
+  int unsigned sfu_saturated_cycles;
+  int unsigned tags_exhausted_cycles;
+  int unsigned tags_exhausted_run;
+  int unsigned longest_exhausted_run;
+  int unsigned stall_launches;
 
   // Single-cycle cover strobes
   logic cover_double_wake_barrier;
@@ -262,6 +284,10 @@ module mws_tb_pool_check
     aged_tracked[w]     = 1'b0;
     record_known[w]     = 1'b0;
     records_passed[w]   = 0;
+    wake_class[w]       = 1'b0;
+    class_known[w]      = 1'b0;
+    head_waited[w]      = '0;
+    barrier_left[w]     = 1'b0;
     held[w].delete();
     foreach (writes_pending[w][r]) writes_pending[w][r] = 0;
   endtask
@@ -269,8 +295,14 @@ module mws_tb_pool_check
   task automatic clear_all();
     for (int w = 0; w < NUM_WARPS; w++) clear_warp(w);
     tags_in_use  = 0;
+    tag_holder   = -1;
     launch_count = 0;
     last_pushed  = NUM_WARPS - 1;
+    tags_exhausted_run = 0;
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      last_release[s] = -8;
+      release_size[s] = 0;
+    end
   endtask
 
   initial begin
@@ -300,6 +332,15 @@ module mws_tb_pool_check
     longest_candidate     = 0;
     record_bypasses       = 0;
     records_pushed        = 0;
+    cap_meetings          = 0;
+    longest_alu_wait      = 0;
+    release_wakes         = 0;
+    barrier_releases      = 0;
+    lsu_saturated_cycles  = 0;
+    sfu_saturated_cycles  = 0;
+    tags_exhausted_cycles = 0;
+    longest_exhausted_run = 0;
+    stall_launches        = 0;
     foreach (previous_dep_ready[w]) previous_dep_ready[w] = 1'b0;
     previous_active       = '0;
     previous_candidate    = '0;
@@ -343,11 +384,8 @@ module mws_tb_pool_check
   // Candidates that may be promoted before a fresh wake: wake candidates woken
   // up to three cycles earlier, and older ones woken in the same cycle. The
   // trace candidate bit may lag by a cycle, so ties within it count as ahead.
-  // A warp released from a barrier is a wake candidate too when it waited on
-  // a load or SFU result since its last promotion, which the shadow does not
-  // tell apart, so every candidate that has run counts.
   function automatic bit fresh_wake(int unsigned x, int unsigned age);
-    return !from_launch[x] && age <= WAKE_BOUND + AGE_MARGIN;
+    return wake_class[x] && age <= WAKE_BOUND + AGE_MARGIN;
   endfunction
 
   function automatic int unsigned ranked_ahead(int unsigned w);
@@ -367,24 +405,30 @@ module mws_tb_pool_check
     return 1'b0;
   endfunction
 
+  // Scheduler 1 is favoured while one of its warps holds the load tag
+  // reservation. Tags freed by a response count from the next cycle.
+  function automatic int unsigned favoured_scheduler();
+    return (tag_holder >= 0 && scheduler_of(tag_holder) == 1) ? 1 : 0;
+  endfunction
+
+  function automatic bit tag_offered(int unsigned s);
+    int unsigned tags_free;
+    tags_free = LOAD_TAGS - tags_in_use;
+    if (tags_free == 0) return 1'b0;
+    return NUM_SCHED == 1 || tags_free >= 2 || s == favoured_scheduler();
+  endfunction
+
+  // A load is saturated only when no tag is offered to its scheduler. Free
+  // tags held by the reservation, a missing collector or a missing place are
+  // not saturation.
   function automatic bit pipe_saturated(int unsigned w, decoded_t d);
     int unsigned s;
-    int unsigned tags_free;
-    s         = scheduler_of(w);
-    tags_free = LOAD_TAGS - tags_in_use;
+    s = scheduler_of(w);
     if (!d.legal || d.control) return 1'b0;
     if (d.sfu) return sfu_req_valid && !sfu_req_ready;
     if (d.store) return lsu_req_valid && !lsu_req_ready;
-    if (d.load) begin
-      return (lsu_req_valid && !lsu_req_ready) || tags_free == 0 || (NUM_SCHED > 1 && tags_free < 2);
-    end
+    if (d.load) return (lsu_req_valid && !lsu_req_ready) || !tag_offered(s);
     return alu_req_valid[s] && !alu_req_ready[s];
-  endfunction
-
-  function automatic bit tag_free_for(int unsigned s);
-    int unsigned tags_free;
-    tags_free = LOAD_TAGS - tags_in_use;
-    return tags_free >= ((NUM_SCHED > 1) ? 2 : 1);
   endfunction
 
   function automatic int unsigned collectors_held(int unsigned s);
@@ -401,6 +445,73 @@ module mws_tb_pool_check
     return 1'b0;
   endfunction
 
+  // Places taken by the collectors of a scheduler. A held follower takes a
+  // place of the pipe it waits behind and one of its own pipe.
+  function automatic bit takes_place(held_t entry, pipe_t pipe);
+    return entry.pipe == pipe || entry.follower && entry.behind == pipe;
+  endfunction
+
+  function automatic int unsigned places(int unsigned s, pipe_t pipe);
+    int unsigned count;
+    count = 0;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      if (scheduler_of(w) != s) continue;
+      for (int i = 0; i < held[w].size(); i++) if (takes_place(held[w][i], pipe)) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned long_places(int unsigned s);
+    int unsigned count;
+    count = 0;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      if (scheduler_of(w) != s) continue;
+      for (int i = 0; i < held[w].size(); i++) begin
+        if (takes_place(held[w][i], PIPE_SFU) || takes_place(held[w][i], PIPE_LSU)) count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic bit place_available(int unsigned s, pipe_t pipe);
+    return places(s, pipe) < PIPE_PLACES && long_places(s) < LONG_PLACES;
+  endfunction
+
+  // The pipe of the older SFU or LSU instruction a warp's next selection
+  // would follow, or the ALU when there is none
+  function automatic pipe_t follows(int unsigned w);
+    for (int i = 0; i < held[w].size(); i++) if (held[w][i].pipe != PIPE_ALU) return held[w][i].pipe;
+    return PIPE_ALU;
+  endfunction
+
+  // The dependency-ready starving warp with the largest wait count at the
+  // start of the cycle, the oldest on a tie
+  function automatic int top_warp(int unsigned s);
+    int best;
+    best = -1;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      if (scheduler_of(w) != s || !trace.warp_active[w] || !trace.warp_dep_ready[w]) continue;
+      if (wait_count[w] < STARVE_CYCLES) continue;
+      if (best < 0 || wait_count[w] > wait_count[best] ||
+          wait_count[w] == wait_count[best] && launch_order[w] < launch_order[best]) begin
+        best = w;
+      end
+    end
+    return best;
+  endfunction
+
+  // A load head that finds a collector and an LSU place and lacks only a tag
+  function automatic bit lacks_only_tag(int w);
+    int unsigned s;
+    pipe_t       behind;
+    if (w < 0 || trace.warp_ready[w] || !decode_at(head_pc[w]).load) return 1'b0;
+    s      = scheduler_of(w);
+    behind = follows(w);
+    if (collectors_held(s) >= COLL_PER_SCHED || !place_available(s, PIPE_LSU)) return 1'b0;
+    if (behind == PIPE_SFU && !place_available(s, PIPE_SFU)) return 1'b0;
+    return !tag_offered(s) || tag_holder >= 0 && tag_holder != w;
+  endfunction
+
   function automatic bit holds_alu_follower(int unsigned w);
     foreach (held[w][i]) if (held[w][i].follower && held[w][i].pipe == PIPE_ALU) return 1'b1;
     return 1'b0;
@@ -409,7 +520,7 @@ module mws_tb_pool_check
   // Dependency-ready, not ready, with a load at the head and no tag for it
   function automatic bit starved_on_tag(int unsigned w);
     if (!trace.warp_active[w] || !trace.warp_dep_ready[w] || trace.warp_ready[w]) return 1'b0;
-    if (wait_count[w] < STARVE_CYCLES || tag_free_for(scheduler_of(w))) return 1'b0;
+    if (wait_count[w] < STARVE_CYCLES || tag_offered(scheduler_of(w))) return 1'b0;
     return decode_at(head_pc[w]).load;
   endfunction
 
@@ -460,6 +571,10 @@ module mws_tb_pool_check
     int unsigned wakes_load [NUM_SCHED];
     bit          issued_now [NUM_WARPS];
     bit          [NUM_VREGS-1:0] long_written [NUM_WARPS];
+    bit          head_waits   [NUM_WARPS];
+    int          top        [NUM_SCHED];
+    int          claimant   [NUM_SCHED];
+    bit          holder_ends;
 
     cycle++;
     cover_double_wake_barrier   = 1'b0;
@@ -484,6 +599,7 @@ module mws_tb_pool_check
         woken_sfu[w]    = 1'b0;
         released[w]     = 1'b0;
         long_written[w] = '0;
+        head_waits[w]   = live[w] && uses_long(w, decode_at(head_pc[w]));
       end
       for (int s = 0; s < NUM_SCHED; s++) begin
         wakes_sfu[s]  = 0;
@@ -532,8 +648,9 @@ module mws_tb_pool_check
             for (int y = 0; y < NUM_WARPS; y++) begin
               if (scheduler_of(y) == s && previous_candidate[y] && !trace.warp_active[y] &&
                   previous_age[y] >= PROMOTE_AGE_LIMIT + AGE_MARGIN) begin
-                fail($sformatf("warp %0d promoted while warp %0d waited %0d cycles as a candidate",
-                               x, y, previous_age[y]));
+                fail($sformatf("%s candidate %0d promoted after %0d cycles while warp %0d waited %0d cycles as a candidate",
+                               from_launch[x] ? "launch" : at_barrier[x] ? "barrier-release" : "wake",
+                               x, previous_age[x], y, previous_age[y]));
                 break;
               end
             end
@@ -573,6 +690,8 @@ module mws_tb_pool_check
       // -----------------------------------------------------------------------
       // Wait counts and resource meetings
       // -----------------------------------------------------------------------
+      for (int s = 0; s < NUM_SCHED; s++) top[s] = top_warp(s);
+
       for (int w = 0; w < NUM_WARPS; w++) begin
         if (!trace.warp_active[w] || issued_now[w]) wait_count[w] = 0;
         else if (trace.warp_dep_ready[w] && issue_enable) wait_count[w]++;
@@ -643,6 +762,8 @@ module mws_tb_pool_check
           dep_blocked[w] = 1'b0;
         end else begin
           dep_wait[w]++;
+          if ((head.alu || head.compare) && dep_wait[w] > longest_alu_wait)
+            longest_alu_wait = dep_wait[w];
           if (!trace.warp_ready[w]) dep_blocked[w] = 1'b1;
           if (dep_wait[w] > DEP_READY_BOUND) begin
             fail($sformatf("warp %0d dependency-ready for %0d cycles without selection at pc 0x%06h",
@@ -660,6 +781,12 @@ module mws_tb_pool_check
         int unsigned ahead;
         if (!wake_armed[w]) continue;
         elapsed = cycle - longint'(wake_start[w]);
+        if (wake_applies[w] && release_size[scheduler_of(w)] >= 2 &&
+            last_release[scheduler_of(w)] + 1 >= longint'(wake_start[w]) &&
+            last_release[scheduler_of(w)] <= longint'(wake_start[w]) + 1 &&
+            (trace.warp_active[w] || elapsed >= longint'(WAKE_BOUND))) begin
+          release_wakes++;
+        end
         if (trace.warp_active[w]) begin
           if (wake_applies[w]) wake_checked++;
           if (wake_applies[w] && wake_aged_seen[w]) wake_aged_checked++;
@@ -720,6 +847,27 @@ module mws_tb_pool_check
       sfu_holding = sfu_req_valid && !sfu_req_ready;
       lsu_holding = lsu_req_valid && !lsu_req_ready;
 
+      // Load tag reservation, judged on the collectors of the cycle start. It
+      // decides which scheduler is offered the last free tag in variant B.
+      holder_ends = 1'b0;
+      if (tag_holder >= 0) begin
+        int unsigned hs;
+        hs = scheduler_of(tag_holder);
+        holder_ends = issued_now[tag_holder] || !trace.warp_active[tag_holder] ||
+            top[hs] != tag_holder || collectors_held(hs) >= COLL_PER_SCHED ||
+            !place_available(hs, PIPE_LSU);
+      end
+      for (int s = 0; s < NUM_SCHED; s++) begin
+        claimant[s] = (top[s] >= 0 && top[s] != tag_holder && lacks_only_tag(top[s])) ? top[s] : -1;
+      end
+      if (tag_holder < 0 || holder_ends) begin
+        int first;
+        first = favoured_scheduler();
+        if (claimant[first] >= 0) tag_holder = claimant[first];
+        else if (NUM_SCHED > 1 && claimant[1-first] >= 0) tag_holder = claimant[1-first];
+        else tag_holder = -1;
+      end
+
       for (int s = 0; s < NUM_SCHED; s++) begin
         int unsigned w;
         decoded_t    d;
@@ -730,8 +878,32 @@ module mws_tb_pool_check
         if (!d.legal || d.control) continue;
         entry.pc       = int'(trace.issue_pc[s]);
         entry.pipe     = d.sfu ? PIPE_SFU : (d.load || d.store) ? PIPE_LSU : PIPE_ALU;
-        entry.follower = holds_pipe(w, PIPE_SFU) || holds_pipe(w, PIPE_LSU);
+        entry.behind   = follows(w);
+        entry.follower = entry.behind != PIPE_ALU;
         held[w].push_back(entry);
+      end
+
+      // Place limits, on the collectors as they stand for the next cycle
+      for (int s = 0; s < NUM_SCHED; s++) begin
+        int unsigned sfu_places;
+        int unsigned lsu_places;
+        int unsigned either;
+        bit          alu_waits;
+        sfu_places = places(s, PIPE_SFU);
+        lsu_places = places(s, PIPE_LSU);
+        either     = long_places(s);
+        if (sfu_places > PIPE_PLACES || lsu_places > PIPE_PLACES || either > LONG_PLACES) begin
+          fail($sformatf("scheduler %0d collectors take %0d SFU places, %0d LSU places, %0d in all",
+                         s, sfu_places, lsu_places, either));
+        end
+        alu_waits = 1'b0;
+        for (int w = 0; w < NUM_WARPS; w++) begin
+          decoded_t head;
+          if (scheduler_of(w) != s || !trace.warp_active[w] || !trace.warp_dep_ready[w]) continue;
+          head = decode_at(head_pc[w]);
+          if (head.alu || head.compare) alu_waits = 1'b1;
+        end
+        if (either >= LONG_PLACES && lsu_req_valid && !lsu_req_ready && alu_waits) cap_meetings++;
       end
 
       // -----------------------------------------------------------------------
@@ -762,6 +934,7 @@ module mws_tb_pool_check
         last_compare_reg[w] = d.dst[2:0];
         from_launch[w]      = 1'b0;
         at_barrier[w]       = 1'b0;
+        barrier_left[w]     = 1'b0;
         head_pc[w]          = (int'(trace.issue_pc[s]) + 1) % (1 << PC_W);
 
         if (!trace.issue_elided[s]) begin
@@ -820,7 +993,8 @@ module mws_tb_pool_check
       for (int w = 0; w < NUM_WARPS; w++) begin
         decoded_t head;
         bit       touched;
-        if (!released[w] || !live[w] || trace.warp_active[w] || at_barrier[w]) continue;
+        if (!released[w] || !live[w] || trace.warp_active[w] || at_barrier[w] && !barrier_left[w])
+          continue;
         head = decode_at(head_pc[w]);
         if (!head.legal || head.control || head.guarded) continue;
         if (mws_imem_error(int'(head_pc[w] & ~32'd1)) != 0) continue;
@@ -920,6 +1094,59 @@ module mws_tb_pool_check
         record_known[w] = launch_mask == '0;
         record_born[w]  = cycle;
         from_launch[w]  = 1'b1;
+      end
+
+      // -----------------------------------------------------------------------
+      // Candidate class and barrier releases
+      // -----------------------------------------------------------------------
+      // A warp is a wake candidate when its head waited on a load or SFU
+      // result in the cycle before its first candidate cycle. That head may
+      // have been elided in that cycle. The trace bit can rise with the write
+      // or a cycle late, so those cycles count too, and a warp counts as a
+      // wake candidate until its class is known. A warp at a barrier whose release the trace has
+      // not shown yet may have been released before that write or with it, so
+      // it counts as a wake candidate, which only ranks it ahead of others.
+      // Other candidates that were at a barrier show its release.
+      begin
+        int unsigned rising     [NUM_SCHED];
+        bit          from_barrier[NUM_WARPS];
+        foreach (rising[s]) rising[s] = 0;
+        for (int w = 0; w < NUM_WARPS; w++) begin
+          from_barrier[w] = 1'b0;
+          if (!is_candidate(w)) wake_class[w] = 1'b1;
+          if (!is_candidate(w) || previous_candidate[w]) continue;
+          wake_class[w] = head_waited[w] != '0 || head_waits[w];
+          if (!wake_class[w] && at_barrier[w] && !barrier_left[w]) begin
+            from_barrier[w] = 1'b1;
+            rising[scheduler_of(w)]++;
+          end
+        end
+        for (int w = 0; w < NUM_WARPS; w++) begin
+          if (!from_barrier[w]) continue;
+          for (int y = 0; y < NUM_WARPS; y++) begin
+            if (launched[y] && slot_wg[y] == slot_wg[w] && at_barrier[y]) barrier_left[y] = 1'b1;
+          end
+        end
+        for (int s = 0; s < NUM_SCHED; s++) begin
+          if (rising[s] == 0) continue;
+          barrier_releases++;
+          last_release[s] = cycle - 1;
+          release_size[s] = rising[s];
+        end
+      end
+
+      for (int w = 0; w < NUM_WARPS; w++) head_waited[w] = {head_waited[w][0], head_waits[w]};
+
+      // Situations of the stress scenario
+      if (lsu_req_valid && !lsu_req_ready) lsu_saturated_cycles++;
+      if (sfu_req_valid && !sfu_req_ready) sfu_saturated_cycles++;
+      if (trace.launch_fire && lsu_req_valid && !lsu_req_ready) stall_launches++;
+      if (tags_in_use >= LOAD_TAGS) begin
+        tags_exhausted_cycles++;
+        tags_exhausted_run++;
+        if (tags_exhausted_run > longest_exhausted_run) longest_exhausted_run = tags_exhausted_run;
+      end else begin
+        tags_exhausted_run = 0;
       end
 
       for (int w = 0; w < NUM_WARPS; w++) begin
@@ -1087,6 +1314,13 @@ module mws_tb_pool_check
              wake_aged_checked, aged_tracked_count, longest_candidate);
     $display("POOL records pushed %0d, bypassed by low-slot launches %0d", records_pushed,
              record_bypasses);
+    $display("POOL place cap met with the LSU stalled and an ALU warp waiting %0d, longest ALU wait %0d cycles",
+             cap_meetings, longest_alu_wait);
+    $display("POOL barrier releases %0d, judged wakes beside a release %0d", barrier_releases,
+             release_wakes);
+    $display("POOL saturated LSU %0d SFU %0d, tags exhausted %0d (longest %0d), launches in LSU stalls %0d",
+             lsu_saturated_cycles, sfu_saturated_cycles, tags_exhausted_cycles,
+             longest_exhausted_run, stall_launches);
   endfunction
 
 endmodule
