@@ -162,6 +162,7 @@ module mws_tb_pool_check
   int unsigned writes_pending  [NUM_WARPS][NUM_VREGS];
   int unsigned candidate_age   [NUM_WARPS];
   int unsigned dep_wait        [NUM_WARPS];
+  int unsigned pipe_wait       [NUM_WARPS];
   bit          dep_blocked     [NUM_WARPS];
   int unsigned aged_wait       [NUM_WARPS];
   bit          last_was_compare[NUM_WARPS];
@@ -202,12 +203,15 @@ module mws_tb_pool_check
   int unsigned tag_warp        [LOAD_TAGS];
   int unsigned tags_in_use;
   int          tag_holder;
+  int          collector_holder[NUM_SCHED];
   int unsigned launch_count;
   longint      cycle;
 
   logic [NUM_SCHED-1:0] alu_holding;
   logic                 sfu_holding;
   logic                 lsu_holding;
+  logic                 sfu_was_stalled;
+  logic                 lsu_was_stalled;
 
   logic [NUM_WARPS-1:0] previous_active;
   logic [NUM_WARPS-1:0] previous_candidate;
@@ -240,6 +244,8 @@ module mws_tb_pool_check
   int unsigned records_pushed;
   int unsigned cap_meetings;
   int unsigned longest_alu_wait;
+  int unsigned collector_exempt_windows;
+  int unsigned longest_collector_exempt;
   int unsigned release_wakes;
   int unsigned barrier_releases;
   int unsigned lsu_saturated_cycles;
@@ -276,6 +282,7 @@ module mws_tb_pool_check
     long_pending[w]     = '0;
     candidate_age[w]    = 0;
     dep_wait[w]         = 0;
+    pipe_wait[w]        = 0;
     dep_blocked[w]      = 1'b0;
     aged_wait[w]        = 0;
     wake_armed[w]       = 1'b0;
@@ -296,6 +303,7 @@ module mws_tb_pool_check
     for (int w = 0; w < NUM_WARPS; w++) clear_warp(w);
     tags_in_use  = 0;
     tag_holder   = -1;
+    foreach (collector_holder[s]) collector_holder[s] = -1;
     launch_count = 0;
     last_pushed  = NUM_WARPS - 1;
     tags_exhausted_run = 0;
@@ -334,6 +342,8 @@ module mws_tb_pool_check
     records_pushed        = 0;
     cap_meetings          = 0;
     longest_alu_wait      = 0;
+    collector_exempt_windows = 0;
+    longest_collector_exempt = 0;
     release_wakes         = 0;
     barrier_releases      = 0;
     lsu_saturated_cycles  = 0;
@@ -347,6 +357,8 @@ module mws_tb_pool_check
     alu_holding           = '0;
     sfu_holding           = 1'b0;
     lsu_holding           = 1'b0;
+    sfu_was_stalled       = 1'b0;
+    lsu_was_stalled       = 1'b0;
     foreach (previous_age[w]) previous_age[w] = 0;
     clear_all();
   end
@@ -473,8 +485,32 @@ module mws_tb_pool_check
     return count;
   endfunction
 
+  // A place is counted towards the cap of three while its pipe showed valid
+  // high and ready low in the previous cycle
+  function automatic int unsigned counted_places(int unsigned s);
+    int unsigned count;
+    count = 0;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      if (scheduler_of(w) != s) continue;
+      for (int i = 0; i < held[w].size(); i++) begin
+        if (sfu_was_stalled && takes_place(held[w][i], PIPE_SFU) ||
+            lsu_was_stalled && takes_place(held[w][i], PIPE_LSU))
+          count++;
+      end
+    end
+    return count;
+  endfunction
+
   function automatic bit place_available(int unsigned s, pipe_t pipe);
-    return places(s, pipe) < PIPE_PLACES && long_places(s) < LONG_PLACES;
+    return places(s, pipe) < PIPE_PLACES && counted_places(s) < LONG_PLACES;
+  endfunction
+
+  // No collector is free, or each free one is reserved for another warp
+  function automatic bit collectors_saturated(int unsigned w);
+    int unsigned s;
+    s = scheduler_of(w);
+    if (collectors_held(s) >= COLL_PER_SCHED) return 1'b1;
+    return collector_holder[s] >= 0 && collector_holder[s] != int'(w);
   endfunction
 
   // The pipe of the older SFU or LSU instruction a warp's next selection
@@ -500,16 +536,20 @@ module mws_tb_pool_check
     return best;
   endfunction
 
-  // A load head that finds a collector and an LSU place and lacks only a tag
-  function automatic bit lacks_only_tag(int w);
+  // Everything but a collector is there for the warp's head
+  function automatic bit lacks_only_collector(int w);
     int unsigned s;
+    decoded_t    head;
     pipe_t       behind;
-    if (w < 0 || trace.warp_ready[w] || !decode_at(head_pc[w]).load) return 1'b0;
-    s      = scheduler_of(w);
+    if (w < 0 || trace.warp_ready[w]) return 1'b0;
+    s    = scheduler_of(w);
+    head = decode_at(head_pc[w]);
+    if (!head.legal || head.control || collectors_held(s) < COLL_PER_SCHED) return 1'b0;
     behind = follows(w);
-    if (collectors_held(s) >= COLL_PER_SCHED || !place_available(s, PIPE_LSU)) return 1'b0;
-    if (behind == PIPE_SFU && !place_available(s, PIPE_SFU)) return 1'b0;
-    return !tag_offered(s) || tag_holder >= 0 && tag_holder != w;
+    if ((head.sfu || behind == PIPE_SFU) && !place_available(s, PIPE_SFU)) return 1'b0;
+    if ((head.load || head.store || behind == PIPE_LSU) && !place_available(s, PIPE_LSU))
+      return 1'b0;
+    return !head.load || tag_offered(s) && (tag_holder < 0 || tag_holder == w);
   endfunction
 
   function automatic bit holds_alu_follower(int unsigned w);
@@ -591,6 +631,8 @@ module mws_tb_pool_check
       alu_holding        = '0;
       sfu_holding        = 1'b0;
       lsu_holding        = 1'b0;
+      sfu_was_stalled    = 1'b0;
+      lsu_was_stalled    = 1'b0;
       previous_active    = '0;
       previous_candidate = '0;
     end else begin
@@ -611,6 +653,22 @@ module mws_tb_pool_check
       // Launch slot choice, against occupancy at the start of the cycle
       // -----------------------------------------------------------------------
       if (trace.launch_fire) check_launch_slot(int'(trace.launch_warp));
+
+      // -----------------------------------------------------------------------
+      // Collector shadow: out at the dispatch register, so the shadow holds
+      // the collectors of the cycle start
+      // -----------------------------------------------------------------------
+      for (int s = 0; s < NUM_SCHED; s++) begin
+        if (alu_req_valid[s] && !alu_holding[s])
+          leave_collector(int'(alu_req_warp[s]), int'(alu_req_pc[s]), PIPE_ALU);
+      end
+      if (sfu_req_valid && !sfu_holding) leave_collector(int'(sfu_req_warp), int'(sfu_req_pc), PIPE_SFU);
+      if (lsu_req_valid && !lsu_holding) leave_collector(int'(lsu_req_warp), int'(lsu_req_pc), PIPE_LSU);
+      sfu_was_stalled = sfu_holding;
+      lsu_was_stalled = lsu_holding;
+      alu_holding = alu_req_valid & ~alu_req_ready;
+      sfu_holding = sfu_req_valid && !sfu_req_ready;
+      lsu_holding = lsu_req_valid && !lsu_req_ready;
 
       // -----------------------------------------------------------------------
       // Promotion order and the aged-candidate limit
@@ -739,14 +797,28 @@ module mws_tb_pool_check
       // -----------------------------------------------------------------------
       // Dependency-ready bound
       // -----------------------------------------------------------------------
+      // The same window without the collector clause is kept beside it, so
+      // the waits that only full collectors exempt are counted.
       for (int w = 0; w < NUM_WARPS; w++) begin
         decoded_t head;
         if (!trace.warp_active[w] || !trace.warp_dep_ready[w] || !issue_enable) begin
           dep_wait[w]    = 0;
+          pipe_wait[w]   = 0;
           dep_blocked[w] = 1'b0;
           continue;
         end
         head = decode_at(head_pc[w]);
+        if (issued_now[w] || pipe_saturated(w, head)) begin
+          pipe_wait[w] = 0;
+        end else begin
+          pipe_wait[w]++;
+          if ((head.alu || head.compare) && pipe_wait[w] > longest_alu_wait)
+            longest_alu_wait = pipe_wait[w];
+          if (pipe_wait[w] > DEP_READY_BOUND && pipe_wait[w] > longest_collector_exempt)
+            longest_collector_exempt = pipe_wait[w];
+          if (pipe_wait[w] == DEP_READY_BOUND + 1 && dep_wait[w] < DEP_READY_BOUND)
+            collector_exempt_windows++;
+        end
         if (issued_now[w]) begin
           if (dep_wait[w] >= STARVE_CYCLES) begin
             dep_windows++;
@@ -757,13 +829,12 @@ module mws_tb_pool_check
           end
           dep_wait[w]    = 0;
           dep_blocked[w] = 1'b0;
-        end else if (pipe_saturated(w, head)) begin
+        end else if (pipe_saturated(w, head) || head.legal && !head.control && collectors_saturated(w))
+        begin
           dep_wait[w]    = 0;
           dep_blocked[w] = 1'b0;
         end else begin
           dep_wait[w]++;
-          if ((head.alu || head.compare) && dep_wait[w] > longest_alu_wait)
-            longest_alu_wait = dep_wait[w];
           if (!trace.warp_ready[w]) dep_blocked[w] = 1'b1;
           if (dep_wait[w] > DEP_READY_BOUND) begin
             fail($sformatf("warp %0d dependency-ready for %0d cycles without selection at pc 0x%06h",
@@ -835,30 +906,28 @@ module mws_tb_pool_check
       end
 
       // -----------------------------------------------------------------------
-      // Collector shadow: out at the dispatch register, in at selection
+      // Collector shadow: in at selection
       // -----------------------------------------------------------------------
-      for (int s = 0; s < NUM_SCHED; s++) begin
-        if (alu_req_valid[s] && !alu_holding[s])
-          leave_collector(int'(alu_req_warp[s]), int'(alu_req_pc[s]), PIPE_ALU);
-      end
-      if (sfu_req_valid && !sfu_holding) leave_collector(int'(sfu_req_warp), int'(sfu_req_pc), PIPE_SFU);
-      if (lsu_req_valid && !lsu_holding) leave_collector(int'(lsu_req_warp), int'(lsu_req_pc), PIPE_LSU);
-      alu_holding = alu_req_valid & ~alu_req_ready;
-      sfu_holding = sfu_req_valid && !sfu_req_ready;
-      lsu_holding = lsu_req_valid && !lsu_req_ready;
 
-      // Load tag reservation, judged on the collectors of the cycle start. It
-      // decides which scheduler is offered the last free tag in variant B.
+      // Reservations for the next cycle, judged on the collectors of the
+      // cycle start. The load tag reservation decides which scheduler is
+      // offered the last free tag in variant B.
+      for (int s = 0; s < NUM_SCHED; s++) begin
+        collector_holder[s] = lacks_only_collector(top[s]) ? top[s] : -1;
+      end
       holder_ends = 1'b0;
       if (tag_holder >= 0) begin
         int unsigned hs;
         hs = scheduler_of(tag_holder);
         holder_ends = issued_now[tag_holder] || !trace.warp_active[tag_holder] ||
-            top[hs] != tag_holder || collectors_held(hs) >= COLL_PER_SCHED ||
-            !place_available(hs, PIPE_LSU);
+            top[hs] != tag_holder || tag_offered(hs);
       end
       for (int s = 0; s < NUM_SCHED; s++) begin
-        claimant[s] = (top[s] >= 0 && top[s] != tag_holder && lacks_only_tag(top[s])) ? top[s] : -1;
+        claimant[s] = -1;
+        if (top[s] >= 0 && top[s] != tag_holder && decode_at(head_pc[top[s]]).load &&
+            !tag_offered(s)) begin
+          claimant[s] = top[s];
+        end
       end
       if (tag_holder < 0 || holder_ends) begin
         int first;
@@ -880,22 +949,17 @@ module mws_tb_pool_check
         entry.pipe     = d.sfu ? PIPE_SFU : (d.load || d.store) ? PIPE_LSU : PIPE_ALU;
         entry.behind   = follows(w);
         entry.follower = entry.behind != PIPE_ALU;
+        if ((takes_place(entry, PIPE_SFU) && !place_available(s, PIPE_SFU)) ||
+            (takes_place(entry, PIPE_LSU) && !place_available(s, PIPE_LSU))) begin
+          fail($sformatf("warp %0d selected at pc 0x%06h into a place beside %0d SFU, %0d LSU and %0d counted places",
+                         w, entry.pc, places(s, PIPE_SFU), places(s, PIPE_LSU), counted_places(s)));
+        end
         held[w].push_back(entry);
       end
 
-      // Place limits, on the collectors as they stand for the next cycle
+      // The cap met while the LSU is stalled and an ALU warp waits
       for (int s = 0; s < NUM_SCHED; s++) begin
-        int unsigned sfu_places;
-        int unsigned lsu_places;
-        int unsigned either;
-        bit          alu_waits;
-        sfu_places = places(s, PIPE_SFU);
-        lsu_places = places(s, PIPE_LSU);
-        either     = long_places(s);
-        if (sfu_places > PIPE_PLACES || lsu_places > PIPE_PLACES || either > LONG_PLACES) begin
-          fail($sformatf("scheduler %0d collectors take %0d SFU places, %0d LSU places, %0d in all",
-                         s, sfu_places, lsu_places, either));
-        end
+        bit alu_waits;
         alu_waits = 1'b0;
         for (int w = 0; w < NUM_WARPS; w++) begin
           decoded_t head;
@@ -903,7 +967,7 @@ module mws_tb_pool_check
           head = decode_at(head_pc[w]);
           if (head.alu || head.compare) alu_waits = 1'b1;
         end
-        if (either >= LONG_PLACES && lsu_req_valid && !lsu_req_ready && alu_waits) cap_meetings++;
+        if (long_places(s) >= LONG_PLACES && lsu_holding && alu_waits) cap_meetings++;
       end
 
       // -----------------------------------------------------------------------
@@ -1316,6 +1380,8 @@ module mws_tb_pool_check
              record_bypasses);
     $display("POOL place cap met with the LSU stalled and an ALU warp waiting %0d, longest ALU wait %0d cycles",
              cap_meetings, longest_alu_wait);
+    $display("POOL waits over the bound exempted by full collectors alone %0d, longest %0d cycles",
+             collector_exempt_windows, longest_collector_exempt);
     $display("POOL barrier releases %0d, judged wakes beside a release %0d", barrier_releases,
              release_wakes);
     $display("POOL saturated LSU %0d SFU %0d, tags exhausted %0d (longest %0d), launches in LSU stalls %0d",
