@@ -86,7 +86,7 @@ mutants-draw:
 # Reference model on its own: hand-computed results, then each case and random
 # scenario fed back through the checker with planted errors that must be caught
 MODEL_CASES := $(basename $(notdir $(wildcard dv/tests/cases/*.s)))
-MODEL_RANDOM := random_mix random_dense random_loads random_faults random_reset
+MODEL_RANDOM := random_mix random_dense random_loads random_faults random_reset random_stress
 
 model-selftest:
 	@mkdir -p $(BUILD)/model

@@ -74,18 +74,21 @@ typedef struct {
   int load_blocks;
   int working_min;
   int working_max;
+  int barrier_pct;
 } scenario_t;
 
 /* Columns follow scenario_t: groups (min max), warps per group (min max),
  * body length (min max), class weights (int fp cmp sfu load store control),
  * three-source %, guard %, dependency % and distance, loop % and trips,
- * partial mask %, exit-with-loads %, fault %, load blocks, working set. */
+ * partial mask %, exit-with-loads %, fault %, load blocks, working set and
+ * unguarded barriers %, which only the stress scenario sets. */
 static const scenario_t scenarios[] = {
-    {"random_mix",    10, 14, 1, 6, 60, 140, 46, 26, 8, 5, 8, 5, 2, 78, 25, 45, 6, 12, 4, 25, 30,  0,  0, 16, 40},
-    {"random_reset",  10, 14, 1, 6, 60, 140, 46, 26, 8, 5, 8, 5, 2, 78, 25, 45, 6, 12, 4, 25, 30,  0,  0, 16, 40},
-    {"random_dense",   8, 10, 1, 4, 60, 120, 50, 28, 8, 4, 6, 3, 1, 40, 20, 85, 2, 10, 4, 20, 20,  0,  0,  8, 16},
-    {"random_loads",   3,  3, 8, 8,  0,   0, 60, 40, 0, 0, 0, 0, 0, 35,  0, 30, 4,  0, 0,  0,  0,  0, 40, 24, 40},
-    {"random_faults", 10, 14, 1, 5, 30,  90, 46, 26, 8, 5, 8, 5, 2, 35, 25, 45, 6, 10, 3, 25, 30, 45,  0, 12, 32},
+    {"random_mix",    10, 14, 1, 6, 60, 140, 46, 26, 8, 5, 8, 5, 2, 78, 25, 45, 6, 12, 4, 25, 30,  0,  0, 16, 40,  0},
+    {"random_reset",  10, 14, 1, 6, 60, 140, 46, 26, 8, 5, 8, 5, 2, 78, 25, 45, 6, 12, 4, 25, 30,  0,  0, 16, 40,  0},
+    {"random_dense",   8, 10, 1, 4, 60, 120, 50, 28, 8, 4, 6, 3, 1, 40, 20, 85, 2, 10, 4, 20, 20,  0,  0,  8, 16,  0},
+    {"random_loads",   3,  3, 8, 8,  0,   0, 60, 40, 0, 0, 0, 0, 0, 35,  0, 30, 4,  0, 0,  0,  0,  0, 40, 24, 40,  0},
+    {"random_faults", 10, 14, 1, 5, 30,  90, 46, 26, 8, 5, 8, 5, 2, 35, 25, 45, 6, 10, 3, 25, 30, 45,  0, 12, 32,  0},
+    {"random_stress", 12, 16, 2, 8, 60, 120, 28, 12, 6, 16, 30, 5, 3, 35, 15, 20, 8, 10, 4, 15, 40,  0,  0, 16, 40,  4},
 };
 
 #define NUM_SCENARIOS (int)(sizeof scenarios / sizeof scenarios[0])
@@ -486,6 +489,10 @@ static void gen_instruction(gen_t *gen) {
   unsigned neg;
   unsigned pred;
 
+  if (s->barrier_pct && mws_rng_pct(&gen->rng, s->barrier_pct)) {
+    emit(&gen->program, mws_encode(OP_BAR, 0, 0, 0, 0, 0, 0, 0, 0));
+    return;
+  }
   pick_guard(gen, &en, &neg, &pred);
   if ((roll -= s->weight_int) < 0) {
     gen_alu(gen, 0, en, neg, pred);
@@ -812,6 +819,16 @@ static void random_knobs(gen_t *gen, const char *name) {
     mws_knob_set("apb_test", 0);
     mws_knob_set("target_alu_busy_pct", 85);
     mws_knob_set("target_min_warps", 24);
+  } else if (!strcmp(name, "random_stress")) {
+    /* Long loads keep every tag in use, the LSU stops for stretches of up
+     * to 200 cycles and the SFU takes a request at a fraction of its rate. */
+    mws_knob_set("lsu_latency_min", mws_rng_range(rng, 200, 300));
+    mws_knob_set("lsu_latency_max", mws_rng_range(rng, 400, 600));
+    mws_knob_set("lsu_stretch_max", 200);
+    mws_knob_set("lsu_run_max", mws_rng_range(rng, 100, 400));
+    mws_knob_set("sfu_req_ready_pct", mws_rng_range(rng, 20, 50));
+    mws_knob_set("launch_gap", 0);
+    mws_knob_set("max_cycles", 400000);
   }
 }
 

@@ -474,7 +474,7 @@ static const char *const knob_names[] = {
     "apb_test",            "fault_pop_start",     "reset_cycle",
     "target_ipc_pct",      "target_alu_busy_pct", "max_bank_stall_pct",
     "target_min_warps",    "lsu_stall_start",     "lsu_stall_cycles",
-    "fault_pop_gap",
+    "fault_pop_gap",       "lsu_stretch_max",     "lsu_run_max",
 };
 
 #define NUM_KNOB_NAMES (int)(sizeof knob_names / sizeof knob_names[0])

@@ -18,6 +18,8 @@ module mws_tb_lsu
     input int   latency_max,
     input int   stall_start,
     input int   stall_cycles,
+    input int   stretch_max,
+    input int   run_max,
 
     input  logic                  lsu_req_valid,
     output logic                  lsu_req_ready,
@@ -44,7 +46,10 @@ module mws_tb_lsu
   } load_t;
 
   mws_tb_rng rng;
+  mws_tb_rng stretch_rng;
   load_t     loads   [$];
+  int        stretch_left;
+  int        run_left;
   longint    cycle;
   longint    run_cycle;
   longint    serial;
@@ -52,6 +57,9 @@ module mws_tb_lsu
 
   initial begin
     rng           = new(SALT);
+    stretch_rng   = new(SALT + 1);
+    stretch_left  = 0;
+    run_left      = 0;
     cycle         = 0;
     run_cycle     = 0;
     serial        = 0;
@@ -107,11 +115,32 @@ module mws_tb_lsu
         at < longint'(stall_start) + longint'(stall_cycles);
   endfunction
 
+  // Random stretches of ready low, each of 1 to stretch_max cycles, with 1 to
+  // run_max cycles of normal service between them
+  function automatic bit in_stretch();
+    if (stretch_max <= 0) return 1'b0;
+    if (stretch_left > 0) begin
+      stretch_left--;
+      return 1'b1;
+    end
+    if (run_left > 0) begin
+      run_left--;
+      return 1'b0;
+    end
+    stretch_left = int'(stretch_rng.between(1, stretch_max)) - 1;
+    run_left     = int'(stretch_rng.between(1, (run_max > 0) ? run_max : 1));
+    return 1'b1;
+  endfunction
+
   always @(posedge clk) begin
     int chosen;
+    bit stretch;
 
     if (!rst_n) begin
       rng.reseed(seed ^ SALT);
+      stretch_rng.reseed(seed ^ (SALT + 1));
+      stretch_left = 0;
+      run_left     = (stretch_max > 0) ? int'(stretch_rng.between(1, (run_max > 0) ? run_max : 1)) : 0;
       loads.delete();
       offered   = -1;
       run_cycle = 0;
@@ -147,7 +176,8 @@ module mws_tb_lsu
       end
 
       // Requests stall for a window counted from the end of reset
-      lsu_req_ready <= rng.chance(ready_pct) && !stalled(run_cycle + 1);
+      stretch = in_stretch();
+      lsu_req_ready <= rng.chance(ready_pct) && !stalled(run_cycle + 1) && !stretch;
       run_cycle++;
     end
     cycle++;

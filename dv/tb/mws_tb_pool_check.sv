@@ -868,6 +868,7 @@ module mws_tb_pool_check
           if (wake_applies[w]) begin
             fail($sformatf("warp %0d not active %0d cycles after its long-latency operand with a slot free%s",
                            w, WAKE_BOUND, wake_aged_seen[w] ? " and an aged candidate waiting" : ""));
+            report_candidates(scheduler_of(w));
             wake_checked++;
             if (wake_aged_seen[w]) wake_aged_checked++;
           end
@@ -1251,6 +1252,18 @@ module mws_tb_pool_check
       end
     end
   endtask
+
+  // Pool view of one scheduler after a failed wake bound
+  function automatic void report_candidates(int unsigned s);
+    for (int x = 0; x < NUM_WARPS; x++) begin
+      if (scheduler_of(x) != s || !live[x]) continue;
+      if (!trace.warp_active[x] && !is_candidate(x) && !wake_armed[x]) continue;
+      $display("NOTE pool: warp %0d active %0b candidate %0b for %0d cycles, %s class, launch %0d%s",
+               x, trace.warp_active[x], is_candidate(x), candidate_age[x],
+               wake_class[x] ? "wake" : "release or launch", launch_order[x],
+               at_barrier[x] && !barrier_left[x] ? ", at a barrier" : "");
+    end
+  endfunction
 
   function automatic bit record_ready(int unsigned w);
     return record_due[w] && record_known[w] && loads_out[w] == 0 &&

@@ -219,6 +219,8 @@ module tb
   int          fault_pop_gap;
   int          lsu_stall_start;
   int          lsu_stall_cycles;
+  int          lsu_stretch_max;
+  int          lsu_run_max;
   int          reset_cycle;
   int          target_ipc_pct;
   int          target_alu_busy_pct;
@@ -385,6 +387,8 @@ module tb
       .latency_max  (lsu_latency_max),
       .stall_start  (lsu_stall_start),
       .stall_cycles (lsu_stall_cycles),
+      .stretch_max  (lsu_stretch_max),
+      .run_max      (lsu_run_max),
       .lsu_req_valid(lsu_req_valid),
       .lsu_req_ready(lsu_req_ready),
       .lsu_req_store(lsu_req_store),
@@ -683,6 +687,8 @@ module tb
     fault_pop_gap       = knob("fault_pop_gap", 0);
     lsu_stall_start     = knob("lsu_stall_start", 0);
     lsu_stall_cycles    = knob("lsu_stall_cycles", 0);
+    lsu_stretch_max     = knob("lsu_stretch_max", 0);
+    lsu_run_max         = knob("lsu_run_max", 0);
     reset_cycle         = knob("reset_cycle", 0);
     target_ipc_pct      = knob("target_ipc_pct", 0);
     target_alu_busy_pct = knob("target_alu_busy_pct", 0);
@@ -710,8 +716,8 @@ module tb
              alu_ready_pct, sfu_ready_pct);
     $display("KNOBS lsu=%0d%% %0d..%0d max_cycles=%0d idle_limit=%0d apb_test=%0d", lsu_ready_pct,
              lsu_latency_min, lsu_latency_max, max_cycles, idle_limit, apb_test);
-    $display("KNOBS lsu_stall=%0d+%0d fault_pop=%0d+%0d", lsu_stall_start, lsu_stall_cycles,
-             fault_pop_start, fault_pop_gap);
+    $display("KNOBS lsu_stall=%0d+%0d stretches=%0d/%0d fault_pop=%0d+%0d", lsu_stall_start,
+             lsu_stall_cycles, lsu_stretch_max, lsu_run_max, fault_pop_start, fault_pop_gap);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1279,6 +1285,9 @@ module tb
   // Directed pool tests fail when their situation never arose, because the
   // bound they target was then not checked at all.
   localparam int unsigned LSU_STALL_MEETINGS = 40;
+  localparam int unsigned CAP_MEETINGS = 40;
+  localparam int unsigned STRESS_CYCLES = 1000;
+  localparam int unsigned STRESS_RELEASES = 20;
 
   task automatic check_scenario();
     case (test_name)
@@ -1323,6 +1332,27 @@ module tb
       end
       "aged_order": begin
         if (u_pool_check.aged_tracked_count == 0) tb_fail("no candidate reached the aged limit");
+      end
+      "quota_cap": begin
+        if (u_pool_check.cap_meetings < CAP_MEETINGS)
+          tb_fail($sformatf("place cap met with the LSU stalled and an ALU warp waiting in %0d cycles",
+                            u_pool_check.cap_meetings));
+      end
+      "release_wake": begin
+        if (u_pool_check.release_wakes == 0)
+          tb_fail("no judged wake landed beside a barrier release of two or more warps");
+      end
+      "random_stress": begin
+        if (u_pool_check.lsu_saturated_cycles < STRESS_CYCLES ||
+            u_pool_check.sfu_saturated_cycles < STRESS_CYCLES ||
+            u_pool_check.tags_exhausted_cycles < STRESS_CYCLES) begin
+          tb_fail($sformatf("LSU saturated %0d, SFU saturated %0d, tags exhausted %0d cycles, %0d needed each",
+                            u_pool_check.lsu_saturated_cycles, u_pool_check.sfu_saturated_cycles,
+                            u_pool_check.tags_exhausted_cycles, STRESS_CYCLES));
+        end
+        if (u_pool_check.stall_launches == 0) tb_fail("no launch while the LSU was saturated");
+        if (u_pool_check.barrier_releases < STRESS_RELEASES)
+          tb_fail($sformatf("%0d barrier releases seen", u_pool_check.barrier_releases));
       end
       "record_push_order": begin
         if (u_pool_check.record_bypasses == 0)
