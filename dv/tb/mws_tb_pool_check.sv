@@ -246,6 +246,12 @@ module mws_tb_pool_check
   int unsigned longest_alu_wait;
   int unsigned collector_exempt_windows;
   int unsigned longest_collector_exempt;
+  int unsigned collector_full_windows;
+  int unsigned cap_refusals;
+  int unsigned reserved_tag_takes;
+  int unsigned starve_tag_losses   [NUM_SCHED];
+  int unsigned longest_tag_loss;
+  int          last_top            [NUM_SCHED];
   int unsigned release_wakes;
   int unsigned barrier_releases;
   int unsigned lsu_saturated_cycles;
@@ -264,6 +270,8 @@ module mws_tb_pool_check
   logic cover_compare_then_guard;
   logic cover_divergent_three_pipes;
   logic cover_elided_pending_source;
+  logic cover_collectors_full;
+  logic cover_cap_refused;
 
   function automatic void fail(string message);
     errors++;
@@ -344,6 +352,12 @@ module mws_tb_pool_check
     longest_alu_wait      = 0;
     collector_exempt_windows = 0;
     longest_collector_exempt = 0;
+    collector_full_windows   = 0;
+    cap_refusals             = 0;
+    reserved_tag_takes       = 0;
+    longest_tag_loss         = 0;
+    foreach (starve_tag_losses[s]) starve_tag_losses[s] = 0;
+    foreach (last_top[s]) last_top[s] = -1;
     release_wakes         = 0;
     barrier_releases      = 0;
     lsu_saturated_cycles  = 0;
@@ -614,6 +628,7 @@ module mws_tb_pool_check
     bit          head_waits   [NUM_WARPS];
     int          top        [NUM_SCHED];
     int          claimant   [NUM_SCHED];
+    int          holder_now;
     bit          holder_ends;
 
     cycle++;
@@ -625,6 +640,8 @@ module mws_tb_pool_check
     cover_compare_then_guard    = 1'b0;
     cover_divergent_three_pipes = 1'b0;
     cover_elided_pending_source = 1'b0;
+    cover_collectors_full       = 1'b0;
+    cover_cap_refused           = 1'b0;
 
     if (!trace.rst_n) begin
       clear_all();
@@ -748,7 +765,13 @@ module mws_tb_pool_check
       // -----------------------------------------------------------------------
       // Wait counts and resource meetings
       // -----------------------------------------------------------------------
-      for (int s = 0; s < NUM_SCHED; s++) top[s] = top_warp(s);
+      for (int s = 0; s < NUM_SCHED; s++) begin
+        top[s] = top_warp(s);
+        if (top[s] < 0 || top[s] != last_top[s] || !decode_at(head_pc[top[s]]).load)
+          starve_tag_losses[s] = 0;
+        last_top[s] = top[s];
+      end
+      holder_now = tag_holder;
 
       for (int w = 0; w < NUM_WARPS; w++) begin
         if (!trace.warp_active[w] || issued_now[w]) wait_count[w] = 0;
@@ -808,6 +831,12 @@ module mws_tb_pool_check
           continue;
         end
         head = decode_at(head_pc[w]);
+        if (!issued_now[w] && (head.sfu || head.load || head.store) &&
+            places(scheduler_of(w), head.sfu ? PIPE_SFU : PIPE_LSU) < PIPE_PLACES &&
+            counted_places(scheduler_of(w)) >= LONG_PLACES) begin
+          cap_refusals++;
+          cover_cap_refused = 1'b1;
+        end
         if (issued_now[w] || pipe_saturated(w, head)) begin
           pipe_wait[w] = 0;
         end else begin
@@ -831,6 +860,10 @@ module mws_tb_pool_check
           dep_blocked[w] = 1'b0;
         end else if (pipe_saturated(w, head) || head.legal && !head.control && collectors_saturated(w))
         begin
+          if (!pipe_saturated(w, head) && dep_wait[w] >= STARVE_CYCLES) begin
+            collector_full_windows++;
+            cover_collectors_full = 1'b1;
+          end
           dep_wait[w]    = 0;
           dep_blocked[w] = 1'b0;
         end else begin
@@ -1018,6 +1051,15 @@ module mws_tb_pool_check
           if (d.load) begin
             loads_out[w]++;
             tags_in_use++;
+            if (holder_now >= 0 && holder_now != int'(w)) begin
+              reserved_tag_takes++;
+              fail($sformatf("warp %0d took a load tag while the reservation held for warp %0d",
+                             w, holder_now));
+            end
+            if (NUM_SCHED > 1 && top[1-s] >= 0 && decode_at(head_pc[top[1-s]]).load) begin
+              starve_tag_losses[1-s]++;
+              if (starve_tag_losses[1-s] > longest_tag_loss) longest_tag_loss = starve_tag_losses[1-s];
+            end
           end
         end
       end
@@ -1374,6 +1416,12 @@ module mws_tb_pool_check
   c_elided_pending_source :
   cover property (@(posedge trace.clk) disable iff (!trace.rst_n) cover_elided_pending_source);
 
+  c_collectors_full_window :
+  cover property (@(posedge trace.clk) disable iff (!trace.rst_n) cover_collectors_full);
+
+  c_cap_refused :
+  cover property (@(posedge trace.clk) disable iff (!trace.rst_n) cover_cap_refused);
+
   // ---------------------------------------------------------------------------
   // Summary
   // ---------------------------------------------------------------------------
@@ -1395,6 +1443,10 @@ module mws_tb_pool_check
              cap_meetings, longest_alu_wait);
     $display("POOL waits over the bound exempted by full collectors alone %0d, longest %0d cycles",
              collector_exempt_windows, longest_collector_exempt);
+    $display("POOL windows ended by full collectors %0d, places refused by the cap %0d",
+             collector_full_windows, cap_refusals);
+    $display("POOL tags taken past the reservation %0d, most taken by the other scheduler in one starving wait %0d",
+             reserved_tag_takes, longest_tag_loss);
     $display("POOL barrier releases %0d, judged wakes beside a release %0d", barrier_releases,
              release_wakes);
     $display("POOL saturated LSU %0d SFU %0d, tags exhausted %0d (longest %0d), launches in LSU stalls %0d",

@@ -1,0 +1,538 @@
+; =============================================================================
+; bank_bound_alu.s
+; Eight ALU warps whose sources all sit in bank 0
+; =============================================================================
+
+; Each warp reads three registers that map to bank 0 for its own slot, so
+; every IMAD takes three reads of one bank and one instruction completes about
+; every three cycles. The ALU is never saturated.
+.knob max_cycles=40000
+
+w0:     movi r4, 1
+        movi r8, 2
+        movi r12, 3
+        imad r32, r4, r8, r12
+        imad r33, r4, r8, r12
+        imad r34, r4, r8, r12
+        imad r35, r4, r8, r12
+        imad r36, r4, r8, r12
+        imad r37, r4, r8, r12
+        imad r38, r4, r8, r12
+        imad r39, r4, r8, r12
+        imad r32, r4, r8, r12
+        imad r33, r4, r8, r12
+        imad r34, r4, r8, r12
+        imad r35, r4, r8, r12
+        imad r36, r4, r8, r12
+        imad r37, r4, r8, r12
+        imad r38, r4, r8, r12
+        imad r39, r4, r8, r12
+        imad r32, r4, r8, r12
+        imad r33, r4, r8, r12
+        imad r34, r4, r8, r12
+        imad r35, r4, r8, r12
+        imad r36, r4, r8, r12
+        imad r37, r4, r8, r12
+        imad r38, r4, r8, r12
+        imad r39, r4, r8, r12
+        imad r32, r4, r8, r12
+        imad r33, r4, r8, r12
+        imad r34, r4, r8, r12
+        imad r35, r4, r8, r12
+        imad r36, r4, r8, r12
+        imad r37, r4, r8, r12
+        imad r38, r4, r8, r12
+        imad r39, r4, r8, r12
+        imad r32, r4, r8, r12
+        imad r33, r4, r8, r12
+        imad r34, r4, r8, r12
+        imad r35, r4, r8, r12
+        imad r36, r4, r8, r12
+        imad r37, r4, r8, r12
+        imad r38, r4, r8, r12
+        imad r39, r4, r8, r12
+        imad r32, r4, r8, r12
+        imad r33, r4, r8, r12
+        imad r34, r4, r8, r12
+        imad r35, r4, r8, r12
+        imad r36, r4, r8, r12
+        imad r37, r4, r8, r12
+        imad r38, r4, r8, r12
+        imad r39, r4, r8, r12
+        imad r32, r4, r8, r12
+        imad r33, r4, r8, r12
+        imad r34, r4, r8, r12
+        imad r35, r4, r8, r12
+        imad r36, r4, r8, r12
+        imad r37, r4, r8, r12
+        imad r38, r4, r8, r12
+        imad r39, r4, r8, r12
+        imad r32, r4, r8, r12
+        imad r33, r4, r8, r12
+        imad r34, r4, r8, r12
+        imad r35, r4, r8, r12
+        exit
+
+w1:     movi r7, 1
+        movi r11, 2
+        movi r15, 3
+        imad r32, r7, r11, r15
+        imad r33, r7, r11, r15
+        imad r34, r7, r11, r15
+        imad r35, r7, r11, r15
+        imad r36, r7, r11, r15
+        imad r37, r7, r11, r15
+        imad r38, r7, r11, r15
+        imad r39, r7, r11, r15
+        imad r32, r7, r11, r15
+        imad r33, r7, r11, r15
+        imad r34, r7, r11, r15
+        imad r35, r7, r11, r15
+        imad r36, r7, r11, r15
+        imad r37, r7, r11, r15
+        imad r38, r7, r11, r15
+        imad r39, r7, r11, r15
+        imad r32, r7, r11, r15
+        imad r33, r7, r11, r15
+        imad r34, r7, r11, r15
+        imad r35, r7, r11, r15
+        imad r36, r7, r11, r15
+        imad r37, r7, r11, r15
+        imad r38, r7, r11, r15
+        imad r39, r7, r11, r15
+        imad r32, r7, r11, r15
+        imad r33, r7, r11, r15
+        imad r34, r7, r11, r15
+        imad r35, r7, r11, r15
+        imad r36, r7, r11, r15
+        imad r37, r7, r11, r15
+        imad r38, r7, r11, r15
+        imad r39, r7, r11, r15
+        imad r32, r7, r11, r15
+        imad r33, r7, r11, r15
+        imad r34, r7, r11, r15
+        imad r35, r7, r11, r15
+        imad r36, r7, r11, r15
+        imad r37, r7, r11, r15
+        imad r38, r7, r11, r15
+        imad r39, r7, r11, r15
+        imad r32, r7, r11, r15
+        imad r33, r7, r11, r15
+        imad r34, r7, r11, r15
+        imad r35, r7, r11, r15
+        imad r36, r7, r11, r15
+        imad r37, r7, r11, r15
+        imad r38, r7, r11, r15
+        imad r39, r7, r11, r15
+        imad r32, r7, r11, r15
+        imad r33, r7, r11, r15
+        imad r34, r7, r11, r15
+        imad r35, r7, r11, r15
+        imad r36, r7, r11, r15
+        imad r37, r7, r11, r15
+        imad r38, r7, r11, r15
+        imad r39, r7, r11, r15
+        imad r32, r7, r11, r15
+        imad r33, r7, r11, r15
+        imad r34, r7, r11, r15
+        imad r35, r7, r11, r15
+        exit
+
+w2:     movi r6, 1
+        movi r10, 2
+        movi r14, 3
+        imad r32, r6, r10, r14
+        imad r33, r6, r10, r14
+        imad r34, r6, r10, r14
+        imad r35, r6, r10, r14
+        imad r36, r6, r10, r14
+        imad r37, r6, r10, r14
+        imad r38, r6, r10, r14
+        imad r39, r6, r10, r14
+        imad r32, r6, r10, r14
+        imad r33, r6, r10, r14
+        imad r34, r6, r10, r14
+        imad r35, r6, r10, r14
+        imad r36, r6, r10, r14
+        imad r37, r6, r10, r14
+        imad r38, r6, r10, r14
+        imad r39, r6, r10, r14
+        imad r32, r6, r10, r14
+        imad r33, r6, r10, r14
+        imad r34, r6, r10, r14
+        imad r35, r6, r10, r14
+        imad r36, r6, r10, r14
+        imad r37, r6, r10, r14
+        imad r38, r6, r10, r14
+        imad r39, r6, r10, r14
+        imad r32, r6, r10, r14
+        imad r33, r6, r10, r14
+        imad r34, r6, r10, r14
+        imad r35, r6, r10, r14
+        imad r36, r6, r10, r14
+        imad r37, r6, r10, r14
+        imad r38, r6, r10, r14
+        imad r39, r6, r10, r14
+        imad r32, r6, r10, r14
+        imad r33, r6, r10, r14
+        imad r34, r6, r10, r14
+        imad r35, r6, r10, r14
+        imad r36, r6, r10, r14
+        imad r37, r6, r10, r14
+        imad r38, r6, r10, r14
+        imad r39, r6, r10, r14
+        imad r32, r6, r10, r14
+        imad r33, r6, r10, r14
+        imad r34, r6, r10, r14
+        imad r35, r6, r10, r14
+        imad r36, r6, r10, r14
+        imad r37, r6, r10, r14
+        imad r38, r6, r10, r14
+        imad r39, r6, r10, r14
+        imad r32, r6, r10, r14
+        imad r33, r6, r10, r14
+        imad r34, r6, r10, r14
+        imad r35, r6, r10, r14
+        imad r36, r6, r10, r14
+        imad r37, r6, r10, r14
+        imad r38, r6, r10, r14
+        imad r39, r6, r10, r14
+        imad r32, r6, r10, r14
+        imad r33, r6, r10, r14
+        imad r34, r6, r10, r14
+        imad r35, r6, r10, r14
+        exit
+
+w3:     movi r5, 1
+        movi r9, 2
+        movi r13, 3
+        imad r32, r5, r9, r13
+        imad r33, r5, r9, r13
+        imad r34, r5, r9, r13
+        imad r35, r5, r9, r13
+        imad r36, r5, r9, r13
+        imad r37, r5, r9, r13
+        imad r38, r5, r9, r13
+        imad r39, r5, r9, r13
+        imad r32, r5, r9, r13
+        imad r33, r5, r9, r13
+        imad r34, r5, r9, r13
+        imad r35, r5, r9, r13
+        imad r36, r5, r9, r13
+        imad r37, r5, r9, r13
+        imad r38, r5, r9, r13
+        imad r39, r5, r9, r13
+        imad r32, r5, r9, r13
+        imad r33, r5, r9, r13
+        imad r34, r5, r9, r13
+        imad r35, r5, r9, r13
+        imad r36, r5, r9, r13
+        imad r37, r5, r9, r13
+        imad r38, r5, r9, r13
+        imad r39, r5, r9, r13
+        imad r32, r5, r9, r13
+        imad r33, r5, r9, r13
+        imad r34, r5, r9, r13
+        imad r35, r5, r9, r13
+        imad r36, r5, r9, r13
+        imad r37, r5, r9, r13
+        imad r38, r5, r9, r13
+        imad r39, r5, r9, r13
+        imad r32, r5, r9, r13
+        imad r33, r5, r9, r13
+        imad r34, r5, r9, r13
+        imad r35, r5, r9, r13
+        imad r36, r5, r9, r13
+        imad r37, r5, r9, r13
+        imad r38, r5, r9, r13
+        imad r39, r5, r9, r13
+        imad r32, r5, r9, r13
+        imad r33, r5, r9, r13
+        imad r34, r5, r9, r13
+        imad r35, r5, r9, r13
+        imad r36, r5, r9, r13
+        imad r37, r5, r9, r13
+        imad r38, r5, r9, r13
+        imad r39, r5, r9, r13
+        imad r32, r5, r9, r13
+        imad r33, r5, r9, r13
+        imad r34, r5, r9, r13
+        imad r35, r5, r9, r13
+        imad r36, r5, r9, r13
+        imad r37, r5, r9, r13
+        imad r38, r5, r9, r13
+        imad r39, r5, r9, r13
+        imad r32, r5, r9, r13
+        imad r33, r5, r9, r13
+        imad r34, r5, r9, r13
+        imad r35, r5, r9, r13
+        exit
+
+w4:     movi r4, 1
+        movi r8, 2
+        movi r12, 3
+        imad r32, r4, r8, r12
+        imad r33, r4, r8, r12
+        imad r34, r4, r8, r12
+        imad r35, r4, r8, r12
+        imad r36, r4, r8, r12
+        imad r37, r4, r8, r12
+        imad r38, r4, r8, r12
+        imad r39, r4, r8, r12
+        imad r32, r4, r8, r12
+        imad r33, r4, r8, r12
+        imad r34, r4, r8, r12
+        imad r35, r4, r8, r12
+        imad r36, r4, r8, r12
+        imad r37, r4, r8, r12
+        imad r38, r4, r8, r12
+        imad r39, r4, r8, r12
+        imad r32, r4, r8, r12
+        imad r33, r4, r8, r12
+        imad r34, r4, r8, r12
+        imad r35, r4, r8, r12
+        imad r36, r4, r8, r12
+        imad r37, r4, r8, r12
+        imad r38, r4, r8, r12
+        imad r39, r4, r8, r12
+        imad r32, r4, r8, r12
+        imad r33, r4, r8, r12
+        imad r34, r4, r8, r12
+        imad r35, r4, r8, r12
+        imad r36, r4, r8, r12
+        imad r37, r4, r8, r12
+        imad r38, r4, r8, r12
+        imad r39, r4, r8, r12
+        imad r32, r4, r8, r12
+        imad r33, r4, r8, r12
+        imad r34, r4, r8, r12
+        imad r35, r4, r8, r12
+        imad r36, r4, r8, r12
+        imad r37, r4, r8, r12
+        imad r38, r4, r8, r12
+        imad r39, r4, r8, r12
+        imad r32, r4, r8, r12
+        imad r33, r4, r8, r12
+        imad r34, r4, r8, r12
+        imad r35, r4, r8, r12
+        imad r36, r4, r8, r12
+        imad r37, r4, r8, r12
+        imad r38, r4, r8, r12
+        imad r39, r4, r8, r12
+        imad r32, r4, r8, r12
+        imad r33, r4, r8, r12
+        imad r34, r4, r8, r12
+        imad r35, r4, r8, r12
+        imad r36, r4, r8, r12
+        imad r37, r4, r8, r12
+        imad r38, r4, r8, r12
+        imad r39, r4, r8, r12
+        imad r32, r4, r8, r12
+        imad r33, r4, r8, r12
+        imad r34, r4, r8, r12
+        imad r35, r4, r8, r12
+        exit
+
+w5:     movi r7, 1
+        movi r11, 2
+        movi r15, 3
+        imad r32, r7, r11, r15
+        imad r33, r7, r11, r15
+        imad r34, r7, r11, r15
+        imad r35, r7, r11, r15
+        imad r36, r7, r11, r15
+        imad r37, r7, r11, r15
+        imad r38, r7, r11, r15
+        imad r39, r7, r11, r15
+        imad r32, r7, r11, r15
+        imad r33, r7, r11, r15
+        imad r34, r7, r11, r15
+        imad r35, r7, r11, r15
+        imad r36, r7, r11, r15
+        imad r37, r7, r11, r15
+        imad r38, r7, r11, r15
+        imad r39, r7, r11, r15
+        imad r32, r7, r11, r15
+        imad r33, r7, r11, r15
+        imad r34, r7, r11, r15
+        imad r35, r7, r11, r15
+        imad r36, r7, r11, r15
+        imad r37, r7, r11, r15
+        imad r38, r7, r11, r15
+        imad r39, r7, r11, r15
+        imad r32, r7, r11, r15
+        imad r33, r7, r11, r15
+        imad r34, r7, r11, r15
+        imad r35, r7, r11, r15
+        imad r36, r7, r11, r15
+        imad r37, r7, r11, r15
+        imad r38, r7, r11, r15
+        imad r39, r7, r11, r15
+        imad r32, r7, r11, r15
+        imad r33, r7, r11, r15
+        imad r34, r7, r11, r15
+        imad r35, r7, r11, r15
+        imad r36, r7, r11, r15
+        imad r37, r7, r11, r15
+        imad r38, r7, r11, r15
+        imad r39, r7, r11, r15
+        imad r32, r7, r11, r15
+        imad r33, r7, r11, r15
+        imad r34, r7, r11, r15
+        imad r35, r7, r11, r15
+        imad r36, r7, r11, r15
+        imad r37, r7, r11, r15
+        imad r38, r7, r11, r15
+        imad r39, r7, r11, r15
+        imad r32, r7, r11, r15
+        imad r33, r7, r11, r15
+        imad r34, r7, r11, r15
+        imad r35, r7, r11, r15
+        imad r36, r7, r11, r15
+        imad r37, r7, r11, r15
+        imad r38, r7, r11, r15
+        imad r39, r7, r11, r15
+        imad r32, r7, r11, r15
+        imad r33, r7, r11, r15
+        imad r34, r7, r11, r15
+        imad r35, r7, r11, r15
+        exit
+
+w6:     movi r6, 1
+        movi r10, 2
+        movi r14, 3
+        imad r32, r6, r10, r14
+        imad r33, r6, r10, r14
+        imad r34, r6, r10, r14
+        imad r35, r6, r10, r14
+        imad r36, r6, r10, r14
+        imad r37, r6, r10, r14
+        imad r38, r6, r10, r14
+        imad r39, r6, r10, r14
+        imad r32, r6, r10, r14
+        imad r33, r6, r10, r14
+        imad r34, r6, r10, r14
+        imad r35, r6, r10, r14
+        imad r36, r6, r10, r14
+        imad r37, r6, r10, r14
+        imad r38, r6, r10, r14
+        imad r39, r6, r10, r14
+        imad r32, r6, r10, r14
+        imad r33, r6, r10, r14
+        imad r34, r6, r10, r14
+        imad r35, r6, r10, r14
+        imad r36, r6, r10, r14
+        imad r37, r6, r10, r14
+        imad r38, r6, r10, r14
+        imad r39, r6, r10, r14
+        imad r32, r6, r10, r14
+        imad r33, r6, r10, r14
+        imad r34, r6, r10, r14
+        imad r35, r6, r10, r14
+        imad r36, r6, r10, r14
+        imad r37, r6, r10, r14
+        imad r38, r6, r10, r14
+        imad r39, r6, r10, r14
+        imad r32, r6, r10, r14
+        imad r33, r6, r10, r14
+        imad r34, r6, r10, r14
+        imad r35, r6, r10, r14
+        imad r36, r6, r10, r14
+        imad r37, r6, r10, r14
+        imad r38, r6, r10, r14
+        imad r39, r6, r10, r14
+        imad r32, r6, r10, r14
+        imad r33, r6, r10, r14
+        imad r34, r6, r10, r14
+        imad r35, r6, r10, r14
+        imad r36, r6, r10, r14
+        imad r37, r6, r10, r14
+        imad r38, r6, r10, r14
+        imad r39, r6, r10, r14
+        imad r32, r6, r10, r14
+        imad r33, r6, r10, r14
+        imad r34, r6, r10, r14
+        imad r35, r6, r10, r14
+        imad r36, r6, r10, r14
+        imad r37, r6, r10, r14
+        imad r38, r6, r10, r14
+        imad r39, r6, r10, r14
+        imad r32, r6, r10, r14
+        imad r33, r6, r10, r14
+        imad r34, r6, r10, r14
+        imad r35, r6, r10, r14
+        exit
+
+w7:     movi r5, 1
+        movi r9, 2
+        movi r13, 3
+        imad r32, r5, r9, r13
+        imad r33, r5, r9, r13
+        imad r34, r5, r9, r13
+        imad r35, r5, r9, r13
+        imad r36, r5, r9, r13
+        imad r37, r5, r9, r13
+        imad r38, r5, r9, r13
+        imad r39, r5, r9, r13
+        imad r32, r5, r9, r13
+        imad r33, r5, r9, r13
+        imad r34, r5, r9, r13
+        imad r35, r5, r9, r13
+        imad r36, r5, r9, r13
+        imad r37, r5, r9, r13
+        imad r38, r5, r9, r13
+        imad r39, r5, r9, r13
+        imad r32, r5, r9, r13
+        imad r33, r5, r9, r13
+        imad r34, r5, r9, r13
+        imad r35, r5, r9, r13
+        imad r36, r5, r9, r13
+        imad r37, r5, r9, r13
+        imad r38, r5, r9, r13
+        imad r39, r5, r9, r13
+        imad r32, r5, r9, r13
+        imad r33, r5, r9, r13
+        imad r34, r5, r9, r13
+        imad r35, r5, r9, r13
+        imad r36, r5, r9, r13
+        imad r37, r5, r9, r13
+        imad r38, r5, r9, r13
+        imad r39, r5, r9, r13
+        imad r32, r5, r9, r13
+        imad r33, r5, r9, r13
+        imad r34, r5, r9, r13
+        imad r35, r5, r9, r13
+        imad r36, r5, r9, r13
+        imad r37, r5, r9, r13
+        imad r38, r5, r9, r13
+        imad r39, r5, r9, r13
+        imad r32, r5, r9, r13
+        imad r33, r5, r9, r13
+        imad r34, r5, r9, r13
+        imad r35, r5, r9, r13
+        imad r36, r5, r9, r13
+        imad r37, r5, r9, r13
+        imad r38, r5, r9, r13
+        imad r39, r5, r9, r13
+        imad r32, r5, r9, r13
+        imad r33, r5, r9, r13
+        imad r34, r5, r9, r13
+        imad r35, r5, r9, r13
+        imad r36, r5, r9, r13
+        imad r37, r5, r9, r13
+        imad r38, r5, r9, r13
+        imad r39, r5, r9, r13
+        imad r32, r5, r9, r13
+        imad r33, r5, r9, r13
+        imad r34, r5, r9, r13
+        imad r35, r5, r9, r13
+        exit
+
+.launch wg=0 size=1 mask=0xffff pc=w0
+.launch wg=1 size=1 mask=0xffff pc=w1
+.launch wg=2 size=1 mask=0xffff pc=w2
+.launch wg=3 size=1 mask=0xffff pc=w3
+.launch wg=4 size=1 mask=0xffff pc=w4
+.launch wg=5 size=1 mask=0xffff pc=w5
+.launch wg=6 size=1 mask=0xffff pc=w6
+.launch wg=7 size=1 mask=0xffff pc=w7
