@@ -39,7 +39,8 @@ Component                    Role
 ``mws_tb_protocol_check``    Handshake, latency and tag rules of every port.
 ``mws_tb_invariant_check``   Ready-warp bound, pool consistency and watchdogs.
 ``mws_tb_pool_check``        Wake, dependency-ready and aged-candidate bounds,
-                             launch slot choice and the pool cover points.
+                             place limits, the load tag reservation, launch
+                             slot choice and the pool cover points.
 ``mws_tb_perf``              Issue and ALU counts over the measured window.
 ===========================  ====================================================
 
@@ -107,6 +108,10 @@ Knob                     Fallback     Meaning
 ``lsu_stall_start``      0            First cycle, counted from the end of reset,
                                       of a window with ``lsu_req_ready`` low.
 ``lsu_stall_cycles``     0            Length of that window, 0 for none.
+``lsu_stretch_max``      0            Longest of the random stretches with
+                                      ``lsu_req_ready`` low, 0 for none.
+``lsu_run_max``          0            Longest run of normal service between two
+                                      such stretches.
 ``reset_cycle``          0            Reset under traffic at this cycle.
 ``max_cycles``           1,000,000    Watchdog on the test length.
 ``idle_limit``           20,000       Watchdog on cycles without a trace event, at
@@ -191,13 +196,30 @@ Test                         Var.     Seeds  Covers
 ``record_push_order``        A, B     1      S13. A held record against a stream of
                                              zero-mask launches into lower slots
                                              with slow popping (section 8.5).
+``quota_cap``                A, B     1      S16. LSU stalled for 600 cycles, SFU at
+                                             half rate, stores and SFU streams fill
+                                             the places beside ALU-only warps
+                                             (sections 9.2, 9.4).
+``release_wake``             A, B     1      S18. 24 warps released from a barrier
+                                             after their loads returned, beside
+                                             younger warps woken by loads
+                                             (sections 9.1, 9.4).
+``cap_alu_share``            A, B     1      S19. Six ALU warps share the one
+                                             collector the cap leaves.
+``bank_bound_alu``           A        1      S19. Eight warps whose sources all sit
+                                             in one bank.
+``cap_load_share``           A        1      S20. Loads beside two RCPs held by a
+                                             nearly idle SFU, LSU always ready.
+``tag_collector_loss``       B        1      S22. A load warp starving on tags while
+                                             its scheduler's collectors are full.
 ``apb_regs``                 A, B     1      Register reset values, access errors,
                                              counter control and the fault queue.
 ===========================  =======  =====  ========================================
 
 The pool tests (``double_wake``, ``launch_half_choice``, ``aged_promotion``,
-``starvation_intermittent`` and the seven tests from ``lsu_stall_follower`` to
-``record_push_order``) fail when the situation they build never arose, because
+``starvation_intermittent``, the seven tests from ``lsu_stall_follower`` to
+``record_push_order``, ``quota_cap``, ``release_wake`` and ``random_stress``)
+fail when the situation they build never arose, because
 the rule they aim at was then not checked. The counts behind that decision are
 printed as ``POOL`` lines. The following table gives the situation each of the
 newer tests must reach at least once.
@@ -220,6 +242,16 @@ Test                         Situation counted
 ``aged_order``               A candidate reaching the aged limit.
 ``record_push_order``        A zero-mask launch into a slot below a ready record
                              while the fault queue is full.
+``quota_cap``                A cycle with three collectors of a scheduler taking
+                             SFU or LSU places, the LSU saturated and an active
+                             warp with an ALU head dependency-ready (40 cycles
+                             at least).
+``release_wake``             A judged wake whose write falls within one cycle of
+                             a barrier release that made two or more warps of
+                             the scheduler candidates.
+``random_stress``            The LSU saturated, the SFU saturated and all 32
+                             tags in use for 1,000 cycles each, a launch while
+                             the LSU is saturated, and 20 barrier releases.
 ===========================  ====================================================
 
 The collector and pipe state behind these counts is kept from the trace and
@@ -239,6 +271,10 @@ Test                 Var.     Seeds  Covers
                                      ALU instructions, ALU busy target.
 ``random_faults``    A, B     4      Every fault code, late popping of records.
 ``random_reset``     A, B     2      Reset under traffic, then the whole list again.
+``random_stress``    A, B     4      Aimed at the bounds: loads of 200 to 600
+                                     cycles, LSU stretches of up to 200 cycles,
+                                     SFU at 20 to 50 %, unguarded barriers, more
+                                     warps than slots.
 ``issue_enable``     A, B     2      ``CTRL.ISSUE_EN`` cleared in mid-traffic.
 ``reset_mid``        A, B     2      Reset at a random cycle of ``random_mix``.
 ``random_init``      A, B     2      ``random_mix`` from a random state of the
@@ -288,7 +324,14 @@ Model comparison                    Section 2.
 ``a_issue_blocked``                 No issue while ``CTRL.ISSUE_EN`` is 0.
 Dependency-ready bound              An active warp dependency-ready in every cycle
                                     is selected within 16 cycles, unless the pipe
-                                    of its head is saturated in the window.
+                                    of its head or, for an instruction bound for a
+                                    collector, the collectors are saturated in the
+                                    window (section 5.4).
+Place limits                        No selection takes a third place of a pipe, or
+                                    a place while three collectors take counted
+                                    places (section 5.4).
+Tag reservation                     No warp takes a load tag while the reservation
+                                    holds for another warp (section 5.4).
 Wake bound                          Section 5.1.
 Aged order                          No candidate below the aged limit, other than
                                     a wake candidate in its first cycles, is
@@ -329,10 +372,20 @@ The bound applies only when a free active slot is left for the warp. In one of
 the three cycles after the write, the scheduler's free slots must exceed the
 candidates ranked ahead of the warp, with at most one ranked ahead. Only wake
 candidates in their first cycles as candidates rank ahead, when they became
-candidates no later than one cycle after the warp. Aged candidates never do.
-Otherwise the case is counted but not judged. Heads that are guarded, control, illegal or from a failed
-fetch pair, and warps whose last issue was a taken ``BAR``, are left out,
-because the shadow cannot decide their readiness.
+candidates no later than one cycle after the warp. Aged, barrier-release and
+launch candidates never do. Otherwise the case is counted but not judged.
+Heads that are guarded, control, illegal or from a failed fetch pair are left
+out, because the shadow cannot decide their readiness, and so are warps at a
+barrier whose release the trace has not shown.
+
+A candidate is taken as a wake candidate when its head waited on a load or SFU
+result in the cycle before its candidate bit rose. The cycle of the rise and
+the cycle before that one count as well, because the trace bit can move by a
+cycle. A warp at a barrier whose release the trace has not shown also counts
+as a wake candidate, since it may have been released before its load was
+written. Every other candidate is a barrier-release or launch candidate. A
+release shows when a warp at a barrier becomes a candidate without such a
+wait, and it marks every warp of that workgroup at the barrier as released.
 
 Two signals of the trace interface are not defined in the Interface
 Specification, and the checker assumes this meaning for them:
@@ -367,6 +420,27 @@ records are pushed ahead of it. Records of precise faults are pushed and
 checked against the model, but their making cycle is not on the trace, so
 they are not judged as skipped records.
 
+5.4 Places, Collectors and the Tag Reservation
+----------------------------------------------
+
+For each collector the pool checker knows the pipe of its instruction and,
+for a follower, the pipe it waits behind. A place is counted against the cap
+of three when the request port of its pipe showed valid high and ready low in
+the previous cycle. Each selection is checked against the place rules of
+section 9.2 on the collectors of the cycle start.
+
+A load is saturated when no tag is offered to its scheduler. The checker
+counts the tags in use from the issue trace and the response port, and finds
+the favoured scheduler from its own model of the load tag reservation, which
+takes the top warp of each scheduler from the checker's wait counts. The
+collectors are saturated when all four collectors of the scheduler hold an
+instruction, or when the top warp lacked only a collector in the previous
+cycle and the warp judged is another one.
+
+Beside the dependency-ready window the checker keeps a second window that
+ignores the collector clause. The ``POOL`` lines give the number of waits over
+16 cycles that only the collector clause exempts, and the longest of them.
+
 6. Cover Points
 ===============
 
@@ -395,6 +469,10 @@ Cover property                   Event
                                  the quota.
 ``c_launch_half_forced``         A launch goes to one half because the other is
                                  full with draining warps.
+``c_collectors_full_window``     A dependency-ready wait of 8 cycles or more ends
+                                 because no collector is free for the warp.
+``c_cap_refused``                A dependency-ready warp whose pipe has a place
+                                 left finds three counted places taken.
 ===============================  =================================================
 
 A write-back meeting four collector reads on one bank is not visible at the

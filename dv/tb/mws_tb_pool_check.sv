@@ -170,7 +170,6 @@ module mws_tb_pool_check
 
   // Candidate class, and long-latency writes of the last two cycles
   bit          wake_class      [NUM_WARPS];
-  bit          class_known     [NUM_WARPS];
   bit [1:0]    head_waited     [NUM_WARPS];
   bit          barrier_left    [NUM_WARPS];
   longint      last_release    [NUM_SCHED];
@@ -300,7 +299,6 @@ module mws_tb_pool_check
     record_known[w]     = 1'b0;
     records_passed[w]   = 0;
     wake_class[w]       = 1'b0;
-    class_known[w]      = 1'b0;
     head_waited[w]      = '0;
     barrier_left[w]     = 1'b0;
     held[w].delete();
