@@ -88,9 +88,12 @@ module mws_csr_checker
   assert property (counter_clear |=> count_value == '0)
   else $error("csr: counters not cleared");
 
+  // An event is added one cycle after it happens, so a frozen cycle shows
+  // as a stable count one cycle later.
   a_freeze :
-  assert property (ctrl_freeze && !counter_clear |=> $stable(count_value))
-  else $error("csr: counter moved while frozen");
+  assert property (rst_n && ctrl_freeze && !counter_clear ##1 !counter_clear |=>
+    $stable(count_value))
+  else $error("csr: counter moved for a frozen cycle");
 
   for (genvar s = 0; s < NUM_SCHED; s++) begin : g_sched
     a_stall_cause :
@@ -102,18 +105,21 @@ module mws_csr_checker
     else $error("csr: scheduler %0d instruction both elided and faulting", s);
 
     a_alu_busy :
-    assert property (!ctrl_freeze && !counter_clear |=> count_value[s][CNT_ALU_BUSY] == $past(
-        count_value[s][CNT_ALU_BUSY]
-    ) + COUNTER_W'($past(
-        alu_fire[s]
-    )))
+    assert property (rst_n && !ctrl_freeze && !counter_clear ##1 !counter_clear |=>
+      count_value[s][CNT_ALU_BUSY] ==
+        $past(count_value[s][CNT_ALU_BUSY]) + COUNTER_W'($past(alu_fire[s], 2)))
     else $error("csr: scheduler %0d ALU busy count wrong", s);
 
     a_cycles :
-    assert property (rst_n && !ctrl_freeze && !counter_clear |=> count_value[s][CNT_CYCLES] == $past(
-        count_value[s][CNT_CYCLES]
-    ) + 1'b1)
+    assert property (rst_n && !ctrl_freeze && !counter_clear ##1 !counter_clear |=>
+      count_value[s][CNT_CYCLES] == $past(count_value[s][CNT_CYCLES]) + 1'b1)
     else $error("csr: scheduler %0d cycle counter missed a cycle", s);
+
+    a_issued :
+    assert property (rst_n && !ctrl_freeze && !counter_clear ##1 !counter_clear |=>
+      count_value[s][CNT_ISSUED] == $past(count_value[s][CNT_ISSUED]) + COUNTER_W'($past(
+        issue.valid[s] && !issue.fault[s] && !issue.elided[s], 2)))
+    else $error("csr: scheduler %0d issue count wrong", s);
   end
 
 endmodule

@@ -282,6 +282,7 @@ module mws_csr
   // ===========================================================================
   for (genvar s = 0; s < NUM_SCHED; s++) begin : g_sched
     logic [NUM_COUNTERS-1:0] bump;
+    logic [NUM_COUNTERS-1:0] bump_q;
 
     always_comb begin
       bump               = '0;
@@ -306,17 +307,28 @@ module mws_csr
       end
     end
 
+    // The events of a cycle are registered and added in the next cycle, so
+    // no carry chain follows the select loop. Freeze gates the event and
+    // clear drops the one in flight, so the counts stay exact.
+    always_ff @(posedge clk) begin
+      if (!rst_n || counter_clear || ctrl_freeze) begin
+        bump_q <= '0;
+      end else begin
+        bump_q <= bump;
+      end
+    end
+
     for (genvar k = 0; k < NUM_COUNTERS; k++) begin : g_counter
       logic low_read;
 
       assign low_read = read_ok && (select_q == SEL_COUNTER) && !counter_high_q
                         && (counter_sched_q == SCHED_W'(s)) && (counter_index_q == INDEX_W'(k));
 
-      // Clear beats increment and freeze
+      // Clear beats the increment
       always_ff @(posedge clk) begin
         if (!rst_n || counter_clear) begin
           count_value[s][k] <= '0;
-        end else if (bump[k] && !ctrl_freeze) begin
+        end else if (bump_q[k]) begin
           count_value[s][k] <= count_value[s][k] + 1'b1;
         end
       end
