@@ -23,6 +23,11 @@ module mws_rf_checker #(
     assert property (rf.wr_en[b] |-> !$isunknown({rf.wr_row[b], rf.wr_mask[b]}));
     a_read_known :
     assert property (rf.rd_en[b] |-> !$isunknown(rf.rd_row[b]));
+
+    // The bank writes its macros one cycle after the request, so a read of
+    // the row written in the previous cycle would return old data.
+    a_no_read_after_write :
+    assert property (rf.rd_en[b] && $past(rf.wr_en[b]) |-> rf.rd_row[b] != $past(rf.wr_row[b]));
   end
 
 endmodule

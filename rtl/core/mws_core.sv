@@ -283,8 +283,9 @@ module mws_core
       .NUM_BANKS(NUM_BANKS),
       .ROW_W    (ROW_W)
   ) u_rf (
-      .clk(clk),
-      .rf (rf_bus)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .rf   (rf_bus)
   );
 
   // ===========================================================================

@@ -10,6 +10,7 @@ module mws_rf
     parameter int unsigned ROW_W     = 9
 ) (
     input logic clk,
+    input logic rst_n,
 
     mws_rf_if.banks rf
 );
@@ -19,6 +20,7 @@ module mws_rf
         .ROW_W(ROW_W)
     ) u_bank (
         .clk    (clk),
+        .rst_n  (rst_n),
         .rd_en  (rf.rd_en[bank]),
         .rd_row (rf.rd_row[bank]),
         .rd_data(rf.rd_data[bank]),
