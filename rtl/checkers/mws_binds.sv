@@ -4,7 +4,8 @@
 // =============================================================================
 
 bind mws_fetch mws_fetch_checker #(
-    .NUM_SCHED(NUM_SCHED)
+    .NUM_SCHED (NUM_SCHED),
+    .PARK_SLOTS(PARK_SLOTS)
 ) u_fetch_checker (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -25,9 +26,13 @@ bind mws_fetch mws_fetch_checker #(
     .push_warp   (fetch.push_warp),
     .pending     (pending),
     .buffer_empty(buffer_empty),
+    .buffer_pair (buffer_pair),
     .late_hit    (late_hit),
     .use_late    (use_late),
-    .grant_valid (grant_valid)
+    .grant_valid (grant_valid),
+    .grant_warp  (grant_warp),
+    .park_valid  (park_valid),
+    .park_warp   (park_warp)
 );
 
 bind mws_ibuffer mws_ibuffer_checker #(

@@ -6,7 +6,8 @@
 module mws_fetch_checker
   import mws_pkg::*;
 #(
-    parameter int unsigned NUM_SCHED = 1
+    parameter int unsigned NUM_SCHED  = 1,
+    parameter int unsigned PARK_SLOTS = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,11 +32,15 @@ module mws_fetch_checker
     input logic [   WARP_W-1:0]             push_warp,
 
     // Internal state
-    input logic [NUM_WARPS-1:0] pending,
-    input logic [NUM_WARPS-1:0] buffer_empty,
-    input logic [NUM_SCHED-1:0] late_hit,
-    input logic                 use_late,
-    input logic                 grant_valid
+    input logic [ NUM_WARPS-1:0]             pending,
+    input logic [ NUM_WARPS-1:0]             buffer_empty,
+    input logic [ NUM_WARPS-1:0]             buffer_pair,
+    input logic [ NUM_SCHED-1:0]             late_hit,
+    input logic                              use_late,
+    input logic                              grant_valid,
+    input logic [    WARP_W-1:0]             grant_warp,
+    input logic [PARK_SLOTS-1:0]             park_valid,
+    input logic [PARK_SLOTS-1:0][WARP_W-1:0] park_warp
 );
 
   // ---------------------------------------------------------------------------
@@ -46,6 +51,7 @@ module mws_fetch_checker
   logic [     PC_W-1:0] stalled_addr;
   logic [   WARP_W-1:0] stalled_warp;
   logic                 transfer;
+  logic [NUM_WARPS-1:0] running_q;
 
   assign transfer = ic_req_valid && ic_req_ready;
 
@@ -55,6 +61,7 @@ module mws_fetch_checker
       was_stalled <= 1'b0;
     end else begin
       was_stalled  <= ic_req_valid && !ic_req_ready;
+      running_q    <= running;
       stalled_addr <= ic_req_addr;
       stalled_warp <= ic_req_warp;
       for (int w = 0; w < NUM_WARPS; w++) begin
@@ -83,12 +90,24 @@ module mws_fetch_checker
   a_req_one_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) transfer |-> !in_flight[ic_req_warp]);
 
+  // The request is granted one cycle before it reaches the port.
+  a_req_from_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant_valid |=> ic_req_valid && !was_stalled && ic_req_warp == $past(
+      grant_warp
+  ));
+
+  a_req_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) ic_req_valid && !was_stalled |-> $past(
+      grant_valid
+  ));
+
   a_req_running_warp :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ic_req_valid && !was_stalled |-> running[ic_req_warp]);
+    ic_req_valid && !was_stalled |-> running_q[ic_req_warp]);
 
   a_req_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) ic_req_valid |-> pending[ic_req_warp] == was_stalled);
+  assert property (@(posedge clk) disable iff (!rst_n) ic_req_valid |-> pending[ic_req_warp]);
 
   // ---------------------------------------------------------------------------
   // Response port
@@ -96,9 +115,50 @@ module mws_fetch_checker
   a_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n) ic_rsp_valid |-> in_flight[ic_rsp_warp]);
 
-  a_rsp_push_running :
+  a_push_running :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> running[push_warp]);
+
+  // With the park idle, a response to a running warp with an empty buffer
+  // is pushed at once.
+  a_rsp_push_direct :
   assert property (@(posedge clk) disable iff (!rst_n)
-    push_valid == (ic_rsp_valid && running[ic_rsp_warp]));
+    ic_rsp_valid && running[ic_rsp_warp] && buffer_empty[ic_rsp_warp] && park_valid == '0
+    |-> push_valid && push_warp == ic_rsp_warp);
+
+  a_rsp_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ic_rsp_valid && !running[ic_rsp_warp] |-> !(push_valid && push_warp == ic_rsp_warp));
+
+  // ---------------------------------------------------------------------------
+  // Park
+  // ---------------------------------------------------------------------------
+  for (genvar k = 0; k < PARK_SLOTS; k++) begin : g_park
+    a_park_pending :
+    assert property (@(posedge clk) disable iff (!rst_n) park_valid[k] |-> pending[park_warp[k]]);
+
+    a_park_not_flying :
+    assert property (@(posedge clk) disable iff (!rst_n) park_valid[k] |-> !in_flight[park_warp[k]]);
+
+    // A ready slot pushes unless a lower slot is ready too.
+    a_park_leaves :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      park_valid[k] && running[park_warp[k]] && buffer_empty[park_warp[k]]
+      |-> push_valid && push_warp == park_warp[k] || (k > 0 && push_valid));
+
+    c_park_push :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      park_valid[k] && push_valid && push_warp == park_warp[k]);
+  end
+
+  if (PARK_SLOTS > 1) begin : g_park_pair
+    a_park_distinct :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      park_valid[0] && park_valid[1] |-> park_warp[0] != park_warp[1]);
+
+    c_park_full :
+    cover property (@(posedge clk) disable iff (!rst_n) &park_valid);
+  end
+
 
   a_push_into_empty :
   assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> buffer_empty[push_warp]);
@@ -141,7 +201,7 @@ module mws_fetch_checker
     logic seen;
 
     assign contested = grant_valid && use_late && (&late_hit);
-    assign winner    = (ic_req_warp == issue_warp[1]);
+    assign winner    = (grant_warp == issue_warp[1]);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -155,7 +215,7 @@ module mws_fetch_checker
 
     a_late_winner_issued :
     assert property (@(posedge clk) disable iff (!rst_n)
-      contested |-> ic_req_warp == issue_warp[0] || ic_req_warp == issue_warp[1]);
+      contested |-> grant_warp == issue_warp[0] || grant_warp == issue_warp[1]);
 
     a_late_alternates :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -174,6 +234,14 @@ module mws_fetch_checker
 
   c_rsp_dropped :
   cover property (@(posedge clk) disable iff (!rst_n) ic_rsp_valid && !running[ic_rsp_warp]);
+
+  c_rsp_not_empty :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ic_rsp_valid && running[ic_rsp_warp] && !buffer_empty[ic_rsp_warp] && park_valid == '1);
+
+  c_grant_second_left :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    grant_valid && use_late && buffer_pair[grant_warp]);
 
   c_rsp_next_cycle :
   cover property (@(posedge clk) disable iff (!rst_n) transfer ##1 ic_rsp_valid);

@@ -35,6 +35,7 @@ module mws_fetch
   typedef logic [NUM_SCHED-1:0] sched_vec_t;
 
   localparam int unsigned SCHED_W = (NUM_SCHED > 1) ? $clog2(NUM_SCHED) : 1;
+  localparam int unsigned PARK_SLOTS = 2;
 
   localparam pc_t PAIR_MASK = ~pc_t'(1);
 
@@ -72,11 +73,14 @@ module mws_fetch
   // State
   // ---------------------------------------------------------------------------
   pc_t        [NUM_WARPS-1:0]             pc;
+  warp_vec_t                              pending_q;
   warp_vec_t                              pending;
   warp_vec_t                              buffer_empty;
-  logic                                   held_valid;
-  logic       [   WARP_W-1:0]             held_warp;
-  pc_t                                    held_addr;
+  warp_vec_t                              buffer_pair;
+  warp_vec_t                              plain_second;
+  logic                                   request_valid;
+  logic                                   request_fresh;
+  logic       [   WARP_W-1:0]             request_warp;
   logic       [   WARP_W-1:0]             rotate_first;
   logic                                   prefer_late;
   logic       [  SCHED_W-1:0]             late_favour;
@@ -96,7 +100,13 @@ module mws_fetch
   logic                                   any_early;
   logic                                   any_early_active;
   logic       [   WARP_W-1:0]             early_warp;
-  pc_t                                    early_pc;
+
+  // A warp granted last cycle counts as pending from then on. Its register
+  // bit is set one cycle later, which keeps the grant decode off the path.
+  always_comb begin
+    pending = pending_q;
+    if (request_fresh) pending[request_warp] = 1'b1;
+  end
 
   always_comb begin
     early_active     = warps.running & ~pending & buffer_empty & pool.active;
@@ -105,59 +115,44 @@ module mws_fetch
     any_early        = any_early_active || (|early_other);
     early_onehot     = rotate_pick(any_early_active ? early_active : early_other, rotate_first);
     early_warp       = encode(early_onehot);
-
-    early_pc         = '0;
-    for (int w = 0; w < NUM_WARPS; w++) begin
-      early_pc = early_pc | ({PC_W{early_onehot[w]}} & pc[w]);
-    end
-
-    // The target of a branch taken last cycle is not yet in pc.
-    for (int s = 0; s < NUM_SCHED; s++) begin
-      redirect_target[s] = redirect_base[s] + redirect_offset[s];
-      if (redirect_valid[s] && early_onehot[redirect_warp[s]]) begin
-        early_pc = redirect_target[s];
-      end
-    end
   end
 
   // ---------------------------------------------------------------------------
-  // Candidates emptied by this cycle's issue
+  // Candidates from this cycle's issue
   // ---------------------------------------------------------------------------
-  // A branch or exit that takes effect is not followed by a same-cycle fetch:
-  // the branch target is not known in time and an exiting warp needs nothing.
+  // A warp that issues now is requested for the next cycle when the issue
+  // empties its buffer, or when the entry left behind is a plain instruction
+  // that it is expected to issue next. A branch or exit that takes effect is
+  // not followed by a request, because the target is not known in time and an
+  // exiting warp needs nothing. A warp whose second entry is a control
+  // instruction waits until that has issued, so a taken branch never meets an
+  // outstanding fetch of its warp.
   warp_vec_t                              late_eligible;
   sched_vec_t                             late_hit;
   logic                                   any_late;
   logic                                   late_contested;
   logic       [  SCHED_W-1:0]             late_sched;
-  pc_t        [NUM_SCHED-1:0]             sched_pc;
   logic       [NUM_SCHED-1:0][WARP_W-1:0] sched_warp;
   logic       [   WARP_W-1:0]             late_warp;
-  pc_t                                    late_pc;
 
   always_comb begin
-    late_eligible = fetch.empty_next & ~buffer_empty & warps.running;
+    late_eligible = warps.running & ~pending & (plain_second | ~buffer_pair);
     late_sched    = '0;
     for (int s = NUM_SCHED - 1; s >= 0; s--) begin
       late_hit[s] = issue.valid[s] && !issue.fault[s] && late_eligible[issue.warp[s]] &&
           !(issue.taken[s] && (issue.entry[s].ctrl == CTRL_BRA || issue.entry[s].ctrl == CTRL_EXIT));
       sched_warp[s] = issue.warp[s];
-      sched_pc[s] = pc[issue.warp[s]];
       if (late_hit[s]) late_sched = SCHED_W'(s);
     end
 
-    // The favoured scheduler wins when both empty a warp in this cycle.
+    // The favoured scheduler wins when both issue a candidate in this cycle.
     for (int s = 0; s < NUM_SCHED; s++) begin
       if (late_hit[s] && late_favour == SCHED_W'(s)) late_sched = SCHED_W'(s);
     end
 
     late_warp = '0;
-    late_pc   = '0;
     for (int s = 0; s < NUM_SCHED; s++) begin
-      if (late_sched == SCHED_W'(s)) begin
-        late_warp = sched_warp[s];
-        late_pc   = sched_pc[s];
-      end
+      if (late_sched == SCHED_W'(s)) late_warp = sched_warp[s];
     end
 
     any_late       = |late_hit;
@@ -167,38 +162,43 @@ module mws_fetch
   // ---------------------------------------------------------------------------
   // Request
   // ---------------------------------------------------------------------------
-  // Active-pool warps come first and a rotating pointer orders warps within
-  // each pool. A warp just emptied by issue alternates with the other active
-  // ones when both wait.
+  // The request is granted one cycle before it reaches the port, which is
+  // driven from registers. The address is read from the PC of the granted
+  // warp, which holds still while a fetch is pending and already holds the
+  // target of a branch taken two cycles before. Active-pool warps come first
+  // and a rotating pointer orders warps within each pool. A candidate from
+  // this cycle's issue alternates with the other active ones when both wait.
+  logic              port_free;
   logic              grant_valid;
   logic              use_late;
   logic [WARP_W-1:0] grant_warp;
-  pc_t               grant_pc;
 
   always_comb begin
+    port_free   = !request_valid || ic_req_ready;
     use_late    = any_late && (!any_early_active || prefer_late);
-    grant_valid = !held_valid && (any_late || any_early);
+    grant_valid = port_free && (any_late || any_early);
     grant_warp  = use_late ? late_warp : early_warp;
-    grant_pc    = use_late ? late_pc : early_pc;
   end
 
-  assign ic_req_valid = rst_n && (held_valid || grant_valid);
-  assign ic_req_warp  = held_valid ? held_warp : grant_warp;
-  assign ic_req_addr  = held_valid ? held_addr : grant_pc & PAIR_MASK;
+  assign ic_req_valid = rst_n && request_valid;
+  assign ic_req_warp  = request_warp;
+  assign ic_req_addr  = pc[request_warp] & PAIR_MASK;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held_valid   <= 1'b0;
-      held_warp    <= '0;
-      held_addr    <= '0;
-      rotate_first <= '0;
-      prefer_late  <= 1'b1;
-      late_favour  <= '0;
+      request_valid <= 1'b0;
+      request_fresh <= 1'b0;
+      request_warp  <= '0;
+      rotate_first  <= '0;
+      prefer_late   <= 1'b1;
+      late_favour   <= '0;
     end else begin
-      held_valid <= ic_req_valid && !ic_req_ready;
-      if (ic_req_valid && !ic_req_ready) begin
-        held_warp <= ic_req_warp;
-        held_addr <= ic_req_addr;
+      if (port_free) begin
+        request_valid <= grant_valid;
+      end
+      request_fresh <= grant_valid;
+      if (grant_valid) begin
+        request_warp <= grant_warp;
       end
 
       if (grant_valid && !use_late) begin
@@ -216,38 +216,120 @@ module mws_fetch
   end
 
   // ---------------------------------------------------------------------------
-  // Response
+  // Response and park
   // ---------------------------------------------------------------------------
-  pc_t  response_pc;
-  logic response_odd;
-  dec_t lower_entry;
-  dec_t upper_entry;
+  // A response whose warp still holds its last entry waits in the park until
+  // that entry has issued. The park pushes ahead of a new response, which
+  // then takes the park itself, so the push source is known from registers.
+  // A response is dropped when its warp exited or halted meanwhile, or when
+  // it must wait and the park stays full. The PC then stays, so the pair is
+  // requested again once the buffer is empty.
+  typedef logic [PARK_SLOTS-1:0] park_vec_t;
 
-  assign response_pc  = pc[ic_rsp_warp];
+  park_vec_t                                 park_valid;
+  logic      [PARK_SLOTS-1:0][   WARP_W-1:0] park_warp;
+  logic      [PARK_SLOTS-1:0][IC_DATA_W-1:0] park_data;
+  park_vec_t                                 park_error;
+  park_vec_t                                 park_ready;
+  park_vec_t                                 park_kill;
+  park_vec_t                                 park_leave;
+  park_vec_t                                 park_take;
+  logic                                      park_push;
+  logic      [    WARP_W-1:0]                park_push_warp;
+  logic      [ IC_DATA_W-1:0]                park_push_data;
+  logic                                      park_push_error;
+  logic                                      response_live;
+  logic                                      response_push;
+  logic                                      response_park;
+
+  // The lowest ready slot pushes and the lowest slot left free takes a
+  // waiting response.
+  always_comb begin
+    park_push       = 1'b0;
+    park_push_warp  = '0;
+    park_push_data  = '0;
+    park_push_error = 1'b0;
+    park_leave      = '0;
+    for (int k = 0; k < PARK_SLOTS; k++) begin
+      park_ready[k] = park_valid[k] && warps.running[park_warp[k]] && buffer_empty[park_warp[k]];
+      park_kill[k]  = park_valid[k] && !warps.running[park_warp[k]];
+      if (park_ready[k] && !park_push) begin
+        park_push       = 1'b1;
+        park_push_warp  = park_warp[k];
+        park_push_data  = park_data[k];
+        park_push_error = park_error[k];
+        park_leave[k]   = 1'b1;
+      end
+    end
+    park_leave    = park_leave | park_kill;
+
+    response_live = ic_rsp_valid && warps.running[ic_rsp_warp];
+    response_push = response_live && buffer_empty[ic_rsp_warp] && !park_push;
+    response_park = 1'b0;
+    park_take     = '0;
+    for (int k = 0; k < PARK_SLOTS; k++) begin
+      if (response_live && !response_push && !response_park && (!park_valid[k] || park_leave[k])) begin
+        response_park = 1'b1;
+        park_take[k]  = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      park_valid <= '0;
+    end else begin
+      park_valid <= park_take | (park_valid & ~park_leave);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < PARK_SLOTS; k++) begin
+      if (park_take[k]) begin
+        park_warp[k]  <= ic_rsp_warp;
+        park_data[k]  <= ic_rsp_data;
+        park_error[k] <= ic_rsp_error;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decode
+  // ---------------------------------------------------------------------------
+  logic [   WARP_W-1:0] source_warp;
+  logic [IC_DATA_W-1:0] source_data;
+  logic                 source_error;
+  pc_t                  response_pc;
+  logic                 response_odd;
+  dec_t                 lower_entry;
+  dec_t                 upper_entry;
+
+  assign source_warp  = park_push ? park_push_warp : ic_rsp_warp;
+  assign source_data  = park_push ? park_push_data : ic_rsp_data;
+  assign source_error = park_push ? park_push_error : ic_rsp_error;
+  assign response_pc  = pc[source_warp];
   assign response_odd = response_pc[0];
 
   // Both words are decoded and the entry is picked afterwards, which keeps the
   // PC lookup of the responding warp off the decoder input.
   mws_decode u_decode_lower (
-      .word       (ic_rsp_data[INSTR_W-1:0]),
+      .word       (source_data[INSTR_W-1:0]),
       .pc         ({response_pc[PC_W-1:1], 1'b0}),
-      .fetch_error(ic_rsp_error),
+      .fetch_error(source_error),
       .entry      (lower_entry)
   );
 
   mws_decode u_decode_upper (
-      .word       (ic_rsp_data[IC_DATA_W-1:INSTR_W]),
+      .word       (source_data[IC_DATA_W-1:INSTR_W]),
       .pc         ({response_pc[PC_W-1:1], 1'b1}),
-      .fetch_error(ic_rsp_error),
+      .fetch_error(source_error),
       .entry      (upper_entry)
   );
 
   assign fetch.push_entry[0] = response_odd ? upper_entry : lower_entry;
   assign fetch.push_entry[1] = upper_entry;
-
-  // A response for a warp that exited or halted meanwhile is dropped.
-  assign fetch.push_valid    = rst_n && ic_rsp_valid && warps.running[ic_rsp_warp];
-  assign fetch.push_warp     = ic_rsp_warp;
+  assign fetch.push_valid    = rst_n && (park_push || response_push);
+  assign fetch.push_warp     = source_warp;
   assign fetch.push_pair     = !response_odd;
 
   // ---------------------------------------------------------------------------
@@ -255,16 +337,28 @@ module mws_fetch
   // ---------------------------------------------------------------------------
   // The PC moves past the fetched words when they return. No branch can be
   // taken while a fetch is outstanding, so this matches advancing it at the
-  // request.
+  // request. Each warp increments its own PC, which keeps the response warp
+  // off the adder.
+  warp_vec_t popped;
+
+  always_comb begin
+    popped = '0;
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      if (issue.valid[s]) popped[issue.warp[s]] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pc           <= '0;
-      pending      <= '0;
+      pending_q    <= '0;
       buffer_empty <= '1;
+      buffer_pair  <= '0;
+      plain_second <= '0;
     end else begin
       for (int w = 0; w < NUM_WARPS; w++) begin
-        if (ic_rsp_valid && ic_rsp_warp == WARP_W'(w)) begin
-          pc[w] <= {response_pc[PC_W-1:1] + 1'b1, 1'b0};
+        if (fetch.push_valid && source_warp == WARP_W'(w)) begin
+          pc[w] <= {pc[w][PC_W-1:1] + 1'b1, 1'b0};
         end
         for (int s = 0; s < NUM_SCHED; s++) begin
           if (redirect_valid[s] && redirect_warp[s] == WARP_W'(w)) begin
@@ -275,13 +369,25 @@ module mws_fetch
           pc[w] <= launch.pc;
         end
 
-        if (grant_valid && grant_warp == WARP_W'(w)) begin
-          pending[w] <= 1'b1;
-        end else if (ic_rsp_valid && ic_rsp_warp == WARP_W'(w)) begin
-          pending[w] <= 1'b0;
+        pending_q[w] <= pending[w];
+        if (ic_rsp_valid && ic_rsp_warp == WARP_W'(w) && !response_park) begin
+          pending_q[w] <= 1'b0;
+        end
+        for (int k = 0; k < PARK_SLOTS; k++) begin
+          if (park_leave[k] && park_warp[k] == WARP_W'(w)) pending_q[w] <= 1'b0;
         end
 
         buffer_empty[w] <= fetch.empty_next[w] && !(fetch.push_valid && fetch.push_warp == WARP_W'(w));
+
+        // Second entry held, and whether it is a plain instruction
+        if (fetch.push_valid && fetch.push_warp == WARP_W'(w)) begin
+          buffer_pair[w] <= !response_odd;
+          plain_second[w] <= !response_odd && upper_entry.ctrl == CTRL_NOP
+                             && upper_entry.fault == FAULT_NONE;
+        end else if (popped[w] || (launch.start && launch.warp == WARP_W'(w))) begin
+          buffer_pair[w]  <= 1'b0;
+          plain_second[w] <= 1'b0;
+        end
       end
     end
   end
@@ -290,7 +396,7 @@ module mws_fetch
   // Taken branches
   // ---------------------------------------------------------------------------
   // The target add is taken off the issue path and done from registers in
-  // the next cycle, where the request logic bypasses it.
+  // the next cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       redirect_valid <= '0;
@@ -298,6 +404,12 @@ module mws_fetch
       for (int s = 0; s < NUM_SCHED; s++) begin
         redirect_valid[s] <= issue.valid[s] && issue.taken[s] && issue.entry[s].ctrl == CTRL_BRA;
       end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      redirect_target[s] = redirect_base[s] + redirect_offset[s];
     end
   end
 
