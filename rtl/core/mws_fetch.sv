@@ -82,6 +82,9 @@ module mws_fetch
   logic                                   request_fresh;
   logic       [   WARP_W-1:0]             request_warp;
   logic       [   WARP_W-1:0]             rotate_first;
+  logic       [   WARP_W-1:0]             rotate_saved;
+  logic       [   WARP_W-1:0]             rotate_next;
+  logic                                   rotate_move;
   logic                                   prefer_late;
   logic       [  SCHED_W-1:0]             late_favour;
 
@@ -107,6 +110,10 @@ module mws_fetch
     pending = pending_q;
     if (request_fresh) pending[request_warp] = 1'b1;
   end
+
+  // The pointer moves one cycle after an early grant, from a registered
+  // successor, so only one bit of its update follows the select loop.
+  assign rotate_first = rotate_move ? rotate_next : rotate_saved;
 
   always_comb begin
     early_active     = warps.running & ~pending & buffer_empty & pool.active;
@@ -189,7 +196,9 @@ module mws_fetch
       request_valid <= 1'b0;
       request_fresh <= 1'b0;
       request_warp  <= '0;
-      rotate_first  <= '0;
+      rotate_saved  <= '0;
+      rotate_next   <= '0;
+      rotate_move   <= 1'b0;
       prefer_late   <= 1'b1;
       late_favour   <= '0;
     end else begin
@@ -197,13 +206,13 @@ module mws_fetch
         request_valid <= grant_valid;
       end
       request_fresh <= grant_valid;
-      if (grant_valid) begin
+      if (port_free) begin
         request_warp <= grant_warp;
       end
 
-      if (grant_valid && !use_late) begin
-        rotate_first <= early_warp + 1'b1;
-      end
+      rotate_saved <= rotate_first;
+      rotate_next  <= early_warp + 1'b1;
+      rotate_move  <= grant_valid && !use_late;
 
       if (grant_valid && any_late && any_early_active) begin
         prefer_late <= !use_late;
