@@ -29,6 +29,7 @@ TOOL_CHECK = command -v $(SIMULATOR) >/dev/null && command -v $(SYNTHESIS) >/dev
 # -----------------------------------------------------------------------------
 SYN_THREADS   ?= 8
 SYN_EFFORT    ?= high
+SYN_GOAL      ?= balanced
 SYN_LIB_DIR    = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_CELL_LIBS  = asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
@@ -48,7 +49,7 @@ define SYNTH_CMD
 @for lib in $(SYN_LIBS); do test -f $$lib || { echo "missing $$lib"; exit 1; }; done
 mkdir -p $(2)
 $(SYNTHESIS) tools/synth.tcl -top mws_top_$(1) -files rtl/mws_$(1).f -sdc syn/mws.sdc \
-  -out $(2) -threads $(SYN_THREADS) -effort $(SYN_EFFORT) -reset rst_n \
+  -out $(2) -threads $(SYN_THREADS) -effort $(SYN_EFFORT) -goal $(SYN_GOAL) -reset rst_n \
   $(foreach lib,$(SYN_LIBS),-lib $(lib)) $(foreach cell,$(SYN_DONT_USE),-dont_use '$(cell)') \
   > $(2)/synth.log 2>&1 || { tail -n 20 $(2)/synth.log; exit 1; }
 @grep -E '\[(FLOW-04[0-6]|SDC-00[0-9])\]' $(2)/synth.log || true

@@ -13,6 +13,7 @@ set opt(out)      ""
 set opt(threads)  1
 set opt(reset)    ""
 set opt(effort)   medium
+set opt(goal)     balanced
 set opt(lib)      {}
 set opt(dont_use) {}
 
@@ -89,7 +90,7 @@ read_sdc $opt(sdc)
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
-synthesize -effort $opt(effort)
+synthesize -effort $opt(effort) -goal $opt(goal)
 
 write_netlist $opt(out)/$opt(top).v
 report_cell_usage             > $opt(out)/cells.txt
