@@ -48,7 +48,7 @@ define SYNTH_CMD
 @for lib in $(SYN_LIBS); do test -f $$lib || { echo "missing $$lib"; exit 1; }; done
 mkdir -p $(2)
 $(SYNTHESIS) tools/synth.tcl -top mws_top_$(1) -files rtl/mws_$(1).f -sdc syn/mws.sdc \
-  -out $(2) -threads $(SYN_THREADS) -effort $(SYN_EFFORT) -reset rst_n \
+  -out $(2) -threads $(SYN_THREADS) -effort $(SYN_EFFORT) -reset rst_n -stages $(2)/stages \
   $(foreach lib,$(SYN_LIBS),-lib $(lib)) $(foreach cell,$(SYN_DONT_USE),-dont_use '$(cell)') \
   > $(2)/synth.log 2>&1 || { tail -n 20 $(2)/synth.log; exit 1; }
 @grep -E '\[(FLOW-04[0-6]|SDC-00[0-9])\]' $(2)/synth.log || true
@@ -64,11 +64,16 @@ UNIT_SIM_CMD = $(SIMULATOR) sim -f {files} --top {top} --timescale 1ns/1ps --see
 # Layout under OpenROAD-flow-scripts
 # -----------------------------------------------------------------------------
 PNR_TARGET ?= finish
+PNR_CORES  ?= 4
 
 # Layout of block $(1) from netlist $(2) into folder $(3). Once the netlist
 # and constraints have been copied in, make is told they are up to date, so a
 # second call resumes the stages instead of starting over.
 PNR_RESULTS = $(abspath $(3))/results/asap7/$(1)/base
+
+# The port delays of the constraints count from a virtual clock, which laypnr
+# keeps at the latency of the registers at each step and corner.
+PNR_OPTIONS = PNR_ALIGN_VIRTUAL_CLOCKS=1
 
 define PNR_CMD
 @test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -76,9 +81,68 @@ define PNR_CMD
 @command -v $(ROUTER) >/dev/null || { echo "missing $(ROUTER)"; exit 1; }
 mkdir -p $(3)
 $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  WORK_HOME=$(abspath $(3)) OPENROAD_EXE=$$(command -v $(ROUTER)) NUM_CORES=$$(nproc) \
+  WORK_HOME=$(abspath $(3)) OPENROAD_EXE=$$(command -v $(ROUTER)) NUM_CORES=$(PNR_CORES) $(PNR_OPTIONS) \
   MWS_TOP=$(1) MWS_NETLIST=$(abspath $(2)) \
   $$(for file in $(PNR_RESULTS)/1_2_yosys.v $(PNR_RESULTS)/1_2_yosys.sdc; do \
        test -f $$file && echo "-o $$file"; done) \
   $(PNR_TARGET)
+endef
+
+# -----------------------------------------------------------------------------
+# Equivalence of a netlist to the RTL
+# -----------------------------------------------------------------------------
+EQUIV_THREADS ?= 4
+EQUIV_BUDGET  ?= 3600
+EQUIV_LIBS     = $(SYN_LIBS)
+
+# Proof of netlist $(2) of variant $(1) in folder $(3), guided by the stages of
+# synthesis in $(4). eqcheck runs in the real folder with its inputs one level
+# below, and only its exit 0 is a pass. The macros are cells of their library,
+# so they are compared at their pins.
+define EQUIV_CMD
+@test -f $(2) || { echo "missing netlist $(2)"; exit 1; }
+@test -d $(4) || { echo "missing synthesis stages $(4)"; exit 1; }
+@command -v $(EQUIVALENCE) >/dev/null || { echo "missing $(EQUIVALENCE)"; exit 1; }
+rm -rf $(3) && mkdir -p $(3)/in
+$(SYNTHESIS) ref --top mws_top_$(1) --lib $(SYN_LIB_DIR)/fakeregfile_128x64.lib \
+  -o $(3)/in/ref.v --findings $(3)/findings.txt -f rtl/mws_$(1).f > $(3)/ref.log 2>&1 \
+  || { tail -n 20 $(3)/ref.log; exit 1; }
+cp $(2) $(3)/in/net.v
+cp -r $(4) $(3)/in/stages
+{ echo "input_paths:"; \
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+  echo "verilog_design1_top: 'mws_top_$(1)'"; \
+  echo "verilog_design2_top: 'mws_top_$(1)'"; \
+  separator=""; printf "liberty_files: ["; for lib in $(EQUIV_LIBS); do \
+    printf "%s'%s'" "$$separator" "$$lib"; separator=", "; done; echo "]"; \
+  echo "mode: replace"; \
+  echo "golden_x: free"; \
+  echo "coarse_cells: true"; \
+  echo "clock: ['clk']"; \
+  echo "hints: ['in/stages']"; \
+  echo "threads: $(EQUIV_THREADS)"; \
+  echo "budget_wall_s: $(EQUIV_BUDGET)"; \
+  echo "report_json: 'report.json'"; \
+  echo "log_file: 'detail.log'"; } > $(3)/job.yaml
+cd $(3) && $(EQUIVALENCE) --config job.yaml > run.log 2>&1; status=$$?; \
+  tail -n 5 run.log; echo "equivalence exit $$status"; exit $$status
+endef
+
+
+# -----------------------------------------------------------------------------
+# Netlist simulation from unknown values
+# -----------------------------------------------------------------------------
+GLS_CELL_DIR    = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELL_MODELS = $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_*.v) $(GLS_CELL_DIR)/empty.v
+
+# Run test $(4) seed $(5) of variant $(1) on the sources that
+# dv/gls/gls_wrapper.py wrote into $(2), with log $(3). Timing checks and
+# specify paths are off, as the netlist is run for its function.
+define GLS_CMD
+$(SIMULATOR) sim -f rtl/mws_macro_model.f -f rtl/mws_rtl.f $(2)/mws_top_$(1)_rtl.sv \
+  $(2)/mws_top_$(1)_netlist.v dv/gls/mws_gls_check.sv $(2)/mws_top_$(1)_gls.sv \
+  -f rtl/mws_checkers.f -f dv/tb/tb.f $(MODEL_SOURCES) $(foreach model,$(GLS_CELL_MODELS),-v $(model)) \
+  -nospecify --top tb --timescale 1ns/1ps -G VARIANT=$(if $(filter b,$(1)),1,0) \
+  --seed $(5) --threads 2 +test=$(4) +seed=$(5) +cases=dv/tests/cases > $(3) 2>&1
 endef

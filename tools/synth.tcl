@@ -15,6 +15,7 @@ set opt(reset)    ""
 set opt(effort)   medium
 set opt(lib)      {}
 set opt(dont_use) {}
+set opt(stages)   ""
 
 foreach {name value} $argv {
     set key [string trimleft $name -]
@@ -89,7 +90,12 @@ read_sdc $opt(sdc)
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
-synthesize -effort $opt(effort)
+# The stages guide the equivalence check and leave the netlist as it is.
+set stage_args {}
+if {$opt(stages) ne ""} {
+    set stage_args [list -stages $opt(stages)]
+}
+synthesize -effort $opt(effort) {*}$stage_args
 
 write_netlist $opt(out)/$opt(top).v
 report_cell_usage             > $opt(out)/cells.txt
