@@ -49,3 +49,9 @@ export CORE_UTILIZATION       = 40
 export CORE_ASPECT_RATIO      = 1
 export CORE_MARGIN            = 2
 export PLACE_DENSITY_LB_ADDON = 0.20
+
+# -----------------------------------------------------------------------------
+# Sign-off report
+# -----------------------------------------------------------------------------
+# Timing by corner, routed nets and port constraints, read by check_layout.py
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl

@@ -1,0 +1,207 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check_layout.py
+# Sign-off checks on finished layouts
+# =============================================================================
+"""Check the reports of one or more finished layouts.
+
+Each layout is given as FOLDER:BLOCK, the flow's work folder and the block
+name. One line is printed for each check. The run fails on a missing report,
+a missing section, a line that cannot be read, or any violation.
+"""
+
+import argparse
+import os
+import re
+import sys
+
+EXCEPTIONS = ("set_false_path", "set_multicycle_path", "set_max_delay", "set_min_delay",
+              "set_clock_groups", "set_disable_timing", "set_case_analysis")
+SECTIONS = ("timing", "nets", "ports", "end")
+CORNERS = ("WC", "BC")
+CLOCK_PERIOD = 3000.0
+
+
+class Checker:
+    def __init__(self):
+        self.failures = 0
+
+    def result(self, name, passed, detail):
+        print(f"{'PASS' if passed else 'FAIL'}  {name}: {detail}")
+        if not passed:
+            self.failures += 1
+
+
+def read_text(path):
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        return handle.read()
+
+
+def sdc_commands(text):
+    """SDC commands with continuations joined, each with the comment above it."""
+    commands = []
+    comment = []
+    pending = ""
+    for line in text.splitlines():
+        stripped = line.strip()
+        if not pending and stripped.startswith("#"):
+            comment.append(stripped)
+            continue
+        if not stripped and not pending:
+            comment = []
+            continue
+        pending += " " + stripped.rstrip("\\")
+        if stripped.endswith("\\"):
+            continue
+        commands.append((pending.strip(), comment))
+        pending = ""
+        comment = []
+    return commands
+
+
+def port_names(argument):
+    """Port names of a get_ports argument, braced list or single name."""
+    match = re.search(r"get_ports\s+(\{([^}]*)\}|(\S+?))\]", argument)
+    if not match:
+        return None
+    words = match.group(2) if match.group(2) is not None else match.group(3)
+    return [word.strip("{}") for word in words.split()]
+
+
+def check_exceptions(check, source_sdc, final_sdc_text):
+    source = sdc_commands(read_text(source_sdc))
+    found = [(command, comment) for command, comment in source if command.split()[0] in EXCEPTIONS]
+    unexplained = [command for command, comment in found
+                   if not any(len(line.lstrip("#").strip().split()) >= 4 for line in comment)]
+    check.result(f"{os.path.basename(source_sdc)} exceptions with a reason", not unexplained,
+                 f"{len(found)} exceptions, {len(unexplained)} without a reason"
+                 + (f" ({unexplained[0]})" if unexplained else ""))
+    return len(found)
+
+
+def check_layout(check, folder, block, source_sdc, source_exceptions):
+    label = block
+    reports = os.path.join(folder, "reports", "asap7", block, "base")
+    results = os.path.join(folder, "results", "asap7", block, "base")
+    files = {
+        "signoff": os.path.join(reports, "6_signoff.rpt"),
+        "sdc": os.path.join(reports, "6_signoff.sdc"),
+        "drc": os.path.join(reports, "5_route_drc.rpt"),
+        "netlist": os.path.join(results, "6_final.v"),
+        "gds": os.path.join(results, "6_final.gds"),
+    }
+    missing = [name for name, path in files.items() if not os.path.isfile(path)]
+    check.result(f"{label} reports", not missing,
+                 "all present" if not missing else "missing " + ", ".join(missing))
+    if missing:
+        return
+
+    # Report sections
+    text = read_text(files["signoff"])
+    sections = re.findall(r"^section (\w+)$", text, re.M)
+    absent = [name for name in SECTIONS if name not in sections]
+    check.result(f"{label} report sections", not absent,
+                 "timing, nets, ports" if not absent else "missing " + ", ".join(absent))
+    if absent:
+        return
+
+    # Timing at each corner
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            match = re.search(rf"^timing {corner} {kind} worst (\S+) total (\S+)$", text, re.M)
+            if not match:
+                check.result(f"{label} {kind} at {corner}", False, "no line in the report")
+                continue
+            try:
+                worst, total = float(match.group(1)), float(match.group(2))
+            except ValueError:
+                check.result(f"{label} {kind} at {corner}", False, f"unreadable: {match.group(0)}")
+                continue
+            check.result(f"{label} {kind} at {corner}", worst >= 0 and total >= 0,
+                         f"worst slack {worst:.2f} ps, total negative slack {total:.2f} ps")
+
+    # Routed nets
+    match = re.search(r"^nets signal (\d+) unrouted (\d+)$", text, re.M)
+    if not match:
+        check.result(f"{label} routed nets", False, "no line in the report")
+    else:
+        signal, unrouted = int(match.group(1)), int(match.group(2))
+        check.result(f"{label} routed nets", signal > 0 and unrouted == 0,
+                     f"{signal - unrouted} of {signal} signal nets routed")
+
+    # Router DRC
+    drc = read_text(files["drc"])
+    violations = len(re.findall(r"^\s*violation type", drc, re.M | re.I))
+    other = [line for line in drc.splitlines() if line.strip() and not re.match(
+        r"^\s*(violation type|srcs|bbox|congestion information)", line, re.I)]
+    if other and violations == 0:
+        check.result(f"{label} router DRC", False, f"unparsed line: {other[0].strip()}")
+    else:
+        check.result(f"{label} router DRC", violations == 0, f"{violations} violations")
+
+    # Clock and port delays
+    ports = re.findall(r"^port (input|output|inout) (\S+)$", text, re.M)
+    commands = sdc_commands(read_text(files["sdc"]))
+    clock_ok = False
+    delays = {}
+    unreadable = []
+    for command, _ in commands:
+        words = command.split()
+        if words[0] == "create_clock" and re.search(r"-name clk\b", command):
+            period = re.search(r"-period\s+(\S+)", command)
+            clock_ok = period is not None and abs(float(period.group(1)) - CLOCK_PERIOD) < 1e-3
+        if words[0] in ("set_input_delay", "set_output_delay"):
+            names = port_names(command)
+            if names is None:
+                unreadable.append(command)
+                continue
+            limits = [kind for kind in ("min", "max") if f"-{kind}" in words] or ["min", "max"]
+            for name in names:
+                for kind in limits:
+                    delays.setdefault((words[0], name), set()).add(kind)
+    check.result(f"{label} clock", clock_ok, f"clk at {CLOCK_PERIOD:.0f} ps" if clock_ok else
+                 "clk missing or at another period")
+    if unreadable:
+        check.result(f"{label} port delays", False, f"unparsed line: {unreadable[0][:80]}")
+    else:
+        lacking = []
+        for direction, name in ports:
+            if name == "clk":
+                continue
+            command = "set_input_delay" if direction == "input" else "set_output_delay"
+            if delays.get((command, name), set()) != {"min", "max"}:
+                lacking.append(name)
+        check.result(f"{label} port delays", bool(ports) and not lacking,
+                     f"{len(ports) - 1 - len(lacking)} of {len(ports) - 1} ports with min and max"
+                     + (f", first lacking {lacking[0]}" if lacking else ""))
+
+    # No exception beyond those of the source constraints
+    final = sum(1 for command, _ in commands if command.split()[0] in EXCEPTIONS)
+    check.result(f"{label} exceptions in the layout", final <= source_exceptions,
+                 f"{final} in the layout's constraints, {source_exceptions} in the source")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--sdc", required=True, help="source constraints")
+    parser.add_argument("layouts", nargs="+", help="FOLDER:BLOCK")
+    args = parser.parse_args()
+
+    check = Checker()
+    if not os.path.isfile(args.sdc):
+        check.result("constraints", False, f"missing {args.sdc}")
+        return 1
+    source_exceptions = check_exceptions(check, args.sdc, None)
+    for layout in args.layouts:
+        folder, _, block = layout.partition(":")
+        if not block:
+            sys.exit(f"expected FOLDER:BLOCK, got {layout}")
+        check_layout(check, folder, block, args.sdc, source_exceptions)
+
+    print(f"{'PASS' if check.failures == 0 else 'FAIL'}  layout sign-off: "
+          f"{check.failures} failing checks")
+    return 0 if check.failures == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,71 @@
+# =============================================================================
+# signoff.tcl
+# Sign-off figures of the finished layout
+# =============================================================================
+# Sourced after the final report, on the extracted design. The report is read
+# by check_layout.py, so its line forms are fixed.
+
+set signoff_file [file join $::env(REPORTS_DIR) 6_signoff.rpt]
+set signoff [open $signoff_file w]
+
+# -----------------------------------------------------------------------------
+# Timing by corner
+# -----------------------------------------------------------------------------
+puts $signoff "section timing"
+foreach corner $::env(CORNERS) {
+  set scene [sta::find_scene $corner]
+  foreach {check min_max} {setup max hold min} {
+    set worst [sta::worst_slack_scene $scene $min_max]
+    set total [sta::total_negative_slack_scene_cmd $scene $min_max]
+    puts $signoff [format "timing %s %s worst %s total %s" $corner $check \
+      [sta::format_time $worst 2] [sta::format_time $total 2]]
+  }
+
+  set paths [file join $::env(REPORTS_DIR) 6_signoff_paths_$corner.rpt]
+  report_checks -path_delay max -scenes $corner -group_path_count 5 \
+    -fields {slew cap fanout} > $paths
+  report_checks -path_delay min -scenes $corner -group_path_count 5 \
+    -fields {slew cap fanout} >> $paths
+}
+puts $signoff [format "violations setup %d hold %d" \
+  [sta::endpoint_violation_count max] [sta::endpoint_violation_count min]]
+
+# -----------------------------------------------------------------------------
+# Routed nets
+# -----------------------------------------------------------------------------
+# A signal net with two or more pins and no wire is counted as unrouted.
+puts $signoff "section nets"
+set signal_nets 0
+set unrouted_nets {}
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    lappend unrouted_nets [$net getName]
+  }
+}
+puts $signoff [format "nets signal %d unrouted %d" $signal_nets [llength $unrouted_nets]]
+foreach name [lrange $unrouted_nets 0 19] {
+  puts $signoff "unrouted $name"
+}
+
+# -----------------------------------------------------------------------------
+# Ports and constraints
+# -----------------------------------------------------------------------------
+puts $signoff "section ports"
+foreach port [[ord::get_db_block] getBTerms] {
+  if {[$port getSigType] in {POWER GROUND}} {
+    continue
+  }
+  puts $signoff [format "port %s %s" [string tolower [$port getIoType]] [$port getName]]
+}
+write_sdc -no_timestamp [file join $::env(REPORTS_DIR) 6_signoff.sdc]
+
+puts $signoff "section end"
+close $signoff
