@@ -14,7 +14,7 @@ LINT_FILES     = -f rtl/mws_$(1).f -f rtl/mws_macro_model.f
 #   DECLFILENAME  interfaces and the macro model are named by their role, not their file
 LINT_WAIVERS  := -Wno-DECLFILENAME
 
-.PHONY: all lint elab test coverage formal synth pnr mutants mutants-prove mutants-draw model-selftest check-tools $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
+.PHONY: all lint elab test coverage formal synth pnr pnr-check equiv gls mutants mutants-prove mutants-draw model-selftest check-tools $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
 
 all: lint test elab
 
@@ -109,6 +109,39 @@ synth: check-tools
 pnr: check-tools
 	$(if $(filter $(VARIANT),$(VARIANTS)),,$(error VARIANT must be one of: $(VARIANTS)))
 	$(call PNR_CMD,mws_top_$(VARIANT),$(BUILD)/syn/$(VARIANT)/mws_top_$(VARIANT).v,$(BUILD)/pnr/$(VARIANT))
+
+# -----------------------------------------------------------------------------
+# Layout sign-off, equivalence and netlist simulation, not run in CI
+# -----------------------------------------------------------------------------
+PNR_FINAL    = $(BUILD)/pnr/$(VARIANT)/results/asap7/mws_top_$(VARIANT)/base/6_final.v
+SYN_NETLIST  = $(BUILD)/syn/$(VARIANT)/mws_top_$(VARIANT).v
+EQUIV_FROM  ?= pnr
+GLS_FROM    ?= syn
+GLS_TESTS   ?= smoke:1 smoke:2
+GLS_DIR      = $(BUILD)/gls/$(VARIANT)-$(GLS_FROM)
+netlist_of   = $(if $(filter pnr,$(1)),$(PNR_FINAL),$(SYN_NETLIST))
+
+pnr-check:
+	$(if $(filter $(VARIANT),$(VARIANTS)),,$(error VARIANT must be one of: $(VARIANTS)))
+	python3 syn/check_layout.py --sdc syn/mws.sdc $(BUILD)/pnr/$(VARIANT):mws_top_$(VARIANT)
+
+equiv: check-tools
+	$(if $(filter $(VARIANT),$(VARIANTS)),,$(error VARIANT must be one of: $(VARIANTS)))
+	$(call EQUIV_CMD,$(VARIANT),$(call netlist_of,$(EQUIV_FROM)),$(BUILD)/equiv/$(VARIANT)-$(EQUIV_FROM),$(BUILD)/syn/$(VARIANT)/stages)
+
+# Each run must print the testbench's PASS line and the netlist monitor's
+gls: check-tools
+	$(if $(filter $(VARIANT),$(VARIANTS)),,$(error VARIANT must be one of: $(VARIANTS)))
+	python3 dv/gls/gls_wrapper.py --variant $(VARIANT) --netlist $(call netlist_of,$(GLS_FROM)) --out $(GLS_DIR)
+	@failed=0; for run in $(GLS_TESTS); do \
+	  test=$${run%:*}; seed=$${run#*:}; log=$(GLS_DIR)/$$test-$$seed.log; \
+	  $(call GLS_CMD,$(VARIANT),$(GLS_DIR),$$log,$$test,$$seed); \
+	  if grep -q "^TEST $$test seed $$seed: PASS" $$log && grep -q "^GLS result: PASS" $$log; then \
+	    echo "PASS  $$test seed $$seed: $$(grep '^GLS control' $$log)"; \
+	  else \
+	    echo "FAIL  $$test seed $$seed: see $$log"; failed=1; \
+	  fi; \
+	done; exit $$failed
 
 # -----------------------------------------------------------------------------
 # Formal: collector unit at 2 warps and 2 banks (full proof, depth-24 BMC, covers)
