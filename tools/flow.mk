@@ -71,17 +71,13 @@ PNR_CORES  ?= 4
 # second call resumes the stages instead of starting over.
 PNR_RESULTS = $(abspath $(3))/results/asap7/$(1)/base
 
-# The port delays of the constraints count from a virtual clock, which laypnr
-# keeps at the latency of the registers at each step and corner.
-PNR_OPTIONS = PNR_ALIGN_VIRTUAL_CLOCKS=1
-
 define PNR_CMD
 @test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 @test -f $(2) || { echo "missing netlist $(2)"; exit 1; }
 @command -v $(ROUTER) >/dev/null || { echo "missing $(ROUTER)"; exit 1; }
 mkdir -p $(3)
 $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  WORK_HOME=$(abspath $(3)) OPENROAD_EXE=$$(command -v $(ROUTER)) NUM_CORES=$(PNR_CORES) $(PNR_OPTIONS) \
+  WORK_HOME=$(abspath $(3)) OPENROAD_EXE=$$(command -v $(ROUTER)) NUM_CORES=$(PNR_CORES) \
   MWS_TOP=$(1) MWS_NETLIST=$(abspath $(2)) \
   $$(for file in $(PNR_RESULTS)/1_2_yosys.v $(PNR_RESULTS)/1_2_yosys.sdc; do \
        test -f $$file && echo "-o $$file"; done) \
