@@ -51,6 +51,11 @@ export CORE_MARGIN            = 2
 export PLACE_DENSITY_LB_ADDON = 0.20
 
 # -----------------------------------------------------------------------------
+# Port delays after the clock tree
+# -----------------------------------------------------------------------------
+export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))port_reference.tcl
+
+# -----------------------------------------------------------------------------
 # Sign-off report
 # -----------------------------------------------------------------------------
 # Timing by corner, routed nets and port constraints, read by check_layout.py
