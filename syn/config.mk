@@ -53,7 +53,10 @@ export PLACE_DENSITY_LB_ADDON = 0.20
 # -----------------------------------------------------------------------------
 # Port delays after the clock tree
 # -----------------------------------------------------------------------------
-export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))port_reference.tcl
+# The flow clears SDC_FILE before this step, so the hook reads the figures from
+# its own copy of the path.
+export MWS_SDC_FILE = $(SDC_FILE)
+export PRE_CTS_TCL  = $(dir $(DESIGN_CONFIG))port_reference.tcl
 
 # -----------------------------------------------------------------------------
 # Sign-off report

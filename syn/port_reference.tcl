@@ -10,7 +10,7 @@
 # the tree (about 300 ps at the fast corner and 510 ps at the slow one).
 
 # Figures of the constraints
-set constraints [open $::env(SDC_FILE) r]
+set constraints [open $::env(MWS_SDC_FILE) r]
 foreach line [split [read $constraints] \n] {
   if {[regexp {^set\s+((input|output)_delay_(min|max))\s+(\S+)} $line -> name - - value]} {
     set port_delay($name) $value
@@ -19,7 +19,7 @@ foreach line [split [read $constraints] \n] {
 close $constraints
 foreach name {input_delay_min input_delay_max output_delay_min output_delay_max} {
   if {![info exists port_delay($name)]} {
-    error "port_reference.tcl: $name not found in $::env(SDC_FILE)"
+    error "port_reference.tcl: $name not found in $::env(MWS_SDC_FILE)"
   }
 }
 
