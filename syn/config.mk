@@ -49,3 +49,17 @@ export CORE_UTILIZATION       = 40
 export CORE_ASPECT_RATIO      = 1
 export CORE_MARGIN            = 2
 export PLACE_DENSITY_LB_ADDON = 0.20
+
+# -----------------------------------------------------------------------------
+# Port delays after the clock tree
+# -----------------------------------------------------------------------------
+# The flow clears SDC_FILE before this step, so the hook reads the figures from
+# its own copy of the path.
+export MWS_SDC_FILE = $(SDC_FILE)
+export PRE_CTS_TCL  = $(dir $(DESIGN_CONFIG))port_reference.tcl
+
+# -----------------------------------------------------------------------------
+# Sign-off report
+# -----------------------------------------------------------------------------
+# Timing by corner, routed nets and port constraints, read by check_layout.py
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl

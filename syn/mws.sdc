@@ -20,6 +20,8 @@ set_clock_uncertainty 50.0 [get_clocks clk]
 # Ports
 # -----------------------------------------------------------------------------
 # The reset is a data input of every flop, so it is timed like any other input.
+# Layout times these delays from a register's clock pin once the tree is built
+# (port_reference.tcl), with the same figures.
 set data_inputs [all_inputs -no_clocks]
 
 set_input_delay  -max $input_delay_max  -clock clk $data_inputs
