@@ -438,3 +438,12 @@ repository names with their reasons: ``perf_conv`` and ``perf_conv32`` in
 variant B fail the 16-cycle dependency-ready check by one cycle in the opening
 load burst, while their instruction rates meet the target. Coverage and the
 mutant results are given by ``make coverage`` and ``make mutants``.
+
+The test, coverage and mutant scripts were rewritten after these results were
+taken, to share one unit testbench finder and to take the line and cover point
+counts from the annotation of ``verilator_coverage``. Run again after that
+change, ``make test``, ``make coverage`` and ``make mutants`` gave the same
+result for every test, the same line, branch and cover point counts and the
+same status for every mutant row. The draw script reproduces the committed
+mutant rows from the committed seed, except the tests of m015, m031 and m032,
+which were chosen by hand after their draws.

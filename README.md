@@ -126,7 +126,11 @@ cover point of the test plan. The collector proof (`make formal`) passes in
 full by PDR, with a bounded check to depth 24 and its covers. Of the 30
 mutants of `make mutants`, 24 are killed by their tests, four survivors are
 proved equivalent with eqy (`make mutants-prove`) and two are waived with
-their reasons in `dv/mutants/waivers.txt`.
+their reasons in `dv/mutants/waivers.txt`. The scripts behind `make test`,
+`make coverage` and `make mutants` were later rewritten and run again, and
+they gave the same test results, coverage figures and mutant outcomes. The
+draw script reproduces the committed mutant rows from the committed seed,
+except three tests chosen by hand after the draws.
 
 
 ## Known issues
