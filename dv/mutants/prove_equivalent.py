@@ -3,14 +3,6 @@
 # prove_equivalent.py
 # Equivalence proofs for surviving mutants
 # =============================================================================
-"""Prove a surviving mutant equivalent to the design with eqy.
-
-The gold side builds the listed files as they are, the gate side with the
-mutant's line changed as the mutant runner changes it, both flattened into
-the named module. Only a proof that eqy reports as passed counts. Extra eqy
-sections of a mutant ([match *], [partition *], or a [strategy sby] that
-replaces the default one) are kept in proofs/<id>.eqy beside this script.
-"""
 
 import argparse
 import os
@@ -22,7 +14,10 @@ from run import apply, read_table  # noqa: E402
 from testbench import read_rows, run  # noqa: E402
 
 
+# Extra eqy sections of a mutant ([match *], [partition *], or a [strategy sby]
+# that replaces the default one) are kept in proofs/<id>.eqy beside this script.
 def prove(row, proof, extra, work, depth, timeout, jobs):
+    """Gold builds the files as they are, gate with the mutant's line changed."""
     top, params, files = proof
     if row["file"] not in files:
         sys.exit(f"{row['id']}: {row['file']} is not among the proof's files")
