@@ -88,6 +88,12 @@ bind mws_dispatch mws_dispatch_checker #(
     .tag_release        (ldtag.release_tag)
 );
 
+bind mws_load_tags mws_load_tags_checker #(
+    .NUM_SCHED(NUM_SCHED)
+) u_load_tags_checker (
+    .*
+);
+
 bind mws_writeback mws_writeback_checker #(
     .NUM_SCHED(NUM_SCHED),
     .NUM_BANKS(NUM_BANKS)
@@ -100,6 +106,7 @@ bind mws_writeback mws_writeback_checker #(
     .credit_sfu_free_tag(credit.sfu_free_tag),
     .fwd_ok             (wb.fwd_ok),
     .wr_en              (rf.wr_en),
+    .wr_data            (rf.wr_data),
     .vclr_valid         (wb.vclr_valid),
     .lderr_valid        (wb.lderr_valid)
 );

@@ -71,4 +71,41 @@ module mws_fault_queue_checker
   assert property (fault.head_valid && !pop |=> $stable(fault.head_rec))
   else $error("fault queue: head record changed without a pop");
 
+  // ===========================================================================
+  // Push order
+  // ===========================================================================
+  // Reference queue, head first. Push and pop both follow the count at the
+  // start of the cycle, so a pop never makes room for a push.
+  fault_rec_t [FAULT_DEPTH-1:0] ref_records;
+  fault_rec_t [FAULT_DEPTH-1:0] ref_next;
+  logic       [    COUNT_W-1:0] ref_count;
+  logic                         ref_push;
+  logic                         ref_pop;
+
+  assign ref_push = fault.push_valid && (ref_count != COUNT_W'(FAULT_DEPTH));
+  assign ref_pop  = fault.pop && (ref_count != '0);
+
+  always_comb begin
+    ref_next = ref_pop ? (ref_records >> $bits(fault_rec_t)) : ref_records;
+    if (ref_push) begin
+      ref_next[PTR_W'(ref_count-COUNT_W'(ref_pop))] = fault.push_rec;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ref_count <= '0;
+    end else begin
+      ref_count <= ref_count + COUNT_W'(ref_push) - COUNT_W'(ref_pop);
+    end
+    ref_records <= ref_next;
+  end
+
+  a_order_count :
+  assert property (count == ref_count && fault.push_ready == (ref_count != COUNT_W'(FAULT_DEPTH)))
+  else $error("fault queue: holds %0d records, %0d pushed and not popped", count, ref_count);
+
+  a_order_head :
+  assert property (ref_count != '0 |-> fault.head_rec == ref_records[0])
+  else $error("fault queue: head record is not the oldest record pushed");
 endmodule
