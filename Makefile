@@ -116,7 +116,7 @@ pnr: check-tools
 # Proofs: collectors (opc), load tags (ldtag), result buffers and bank writes
 # (wb), fault queue (fq). formal-planted runs each proof on a scratch copy of
 # its unit with one planted fault and fails unless the proof fails.
-FORMAL_PROOFS ?= opc ldtag fq
+FORMAL_PROOFS ?= opc ldtag wb fq
 FORMAL_JOBS   ?= 4
 
 formal:

@@ -19,13 +19,21 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 
 # Planted faults: proof, task, source file, text, replacement
+PLANTED_DEPTH = 12
 PLANTED = [
-    ("ldtag", "prove_b", "rtl/core/mws_load_tags.sv",
-     "assign ldtag.avail[1] = (|free) && (highest_tag != lowest_tag);",
-     "assign ldtag.avail[1] = (|free);"),
-    ("wb", "prove_a", "rtl/core/mws_write_arbiter.sv",
+    # A response does not free its tag
+    ("ldtag", "prove_a", "rtl/core/mws_load_tags.sv",
+     "busy_q <= (busy_q & ~release_clear) | reserve_set;",
+     "busy_q <= busy_q | reserve_set;"),
+    # An LSU response is taken while all four LSU entries are full
+    ("wb", "prove_a", "rtl/core/mws_writeback.sv",
+     "assign lsu_rsp_ready       = rst_n && (|lsu_free);",
+     "assign lsu_rsp_ready       = rst_n;"),
+    # Each bank writes its youngest entry first
+    ("wb", "arbiter", "rtl/core/mws_write_arbiter.sv",
      "if (eligible[j] && (bank[j] == bank[i]) && older_q[i][j]) begin",
-     "if (eligible[j] && (bank[j] == bank[i]) && older_q[i][j] && (j < i)) begin"),
+     "if (eligible[j] && (bank[j] == bank[i]) && older_q[j][i]) begin"),
+    # A pop of an empty queue moves the read pointer
     ("fq", "prove", "rtl/core/mws_fault_queue.sv",
      "assign pop              = fault.pop && (count != '0);",
      "assign pop              = fault.pop;"),
@@ -65,7 +73,7 @@ def run_task(sby_file, task, prefix):
 
 
 def plant(build, proof, task, source, text, replacement):
-    scratch = build / "planted" / proof
+    scratch = build / "planted" / f"{proof}_{task}"
     shutil.rmtree(scratch, ignore_errors=True)
     scratch.mkdir(parents=True)
     original = (ROOT / source).read_text()
@@ -77,8 +85,13 @@ def plant(build, proof, task, source, text, replacement):
     pattern = re.compile(r"^" + re.escape(source) + r"$", re.MULTILINE)
     if len(pattern.findall(sby_text)) != 1:
         raise SystemExit(f"{proof}.sby: {source} not listed once")
+    sby_text = pattern.sub(str(copy.relative_to(ROOT)), sby_text)
+    # Deepen the base case of an induction proof, so that the fault shows as
+    # a counterexample trace rather than as a failed induction step
+    sby_text = re.sub(r"^(" + re.escape(task) + r": depth) \d+$", r"\1 " + str(PLANTED_DEPTH),
+                      sby_text, flags=re.MULTILINE)
     sby_copy = scratch / f"{proof}.sby"
-    sby_copy.write_text(pattern.sub(str(copy.relative_to(ROOT)), sby_text))
+    sby_copy.write_text(sby_text)
     return sby_copy.relative_to(ROOT)
 
 
@@ -102,7 +115,7 @@ def main():
             if args.proofs and proof not in args.proofs:
                 continue
             sby_file = plant(build, proof, task, source, text, replacement)
-            prefix = (build / "planted" / proof / proof).relative_to(ROOT)
+            prefix = (build / "planted" / f"{proof}_{task}" / proof).relative_to(ROOT)
             jobs.append((proof, sby_file, task, prefix))
     else:
         for proof in args.proofs:
