@@ -147,7 +147,10 @@ def main():
               f"  ({log.relative_to(ROOT)})")
 
     total = len(results)
-    print(f"formal: {total - failed} passed, {failed} failed")
+    if args.planted:
+        print(f"planted faults: {total - failed} caught, {failed} missed")
+    else:
+        print(f"formal: {total - failed} passed, {failed} failed")
     return 1 if failed or total == 0 else 0
 
 

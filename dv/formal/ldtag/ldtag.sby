@@ -6,7 +6,8 @@ cover_b cover b
 
 [options]
 prove: mode prove
-prove: depth 2
+prove_a: depth 2
+prove_b: depth 2
 cover: mode cover
 cover: depth 40
 
