@@ -107,6 +107,7 @@ module mws_pool_checker
   logic               direct_due;
   logic               wake_over_aged;
   logic               aged_by_wait;
+  logic               wake_missed;
 
   always_comb begin
     active_count    = '0;
@@ -140,6 +141,23 @@ module mws_pool_checker
             if (class_of(i) == 2'd1 && older[j][i]) aged_by_wait = 1'b1;
           end
         end
+      end
+    end
+  end
+
+  // Wake bound: in its first 3 cycles as a candidate, a wake candidate with
+  // more free slots than candidates ahead, and at most one ahead, is promoted
+  always_comb begin
+    wake_missed = 1'b0;
+    for (int unsigned i = 0; i < NUM_WARPS; i++) begin
+      logic [COUNT_W-1:0] ahead_count;
+      ahead_count = '0;
+      for (int unsigned j = 0; j < NUM_WARPS; j++) begin
+        if (j != i && candidate[j] && ranks_ahead(j, i)) ahead_count = ahead_count + 1'b1;
+      end
+      if (woken[i] && waited[i] < time_t'(WAKE_CYCLES - 1) && ahead_count <= COUNT_W'(1) &&
+          COUNT_W'(ACTIVE_SLOTS) - active_count > ahead_count && !promote[i]) begin
+        wake_missed = 1'b1;
       end
     end
   end
@@ -207,6 +225,10 @@ module mws_pool_checker
   a_promote_order :
   assert property (!order_violation)
   else $error("promotion skipped a candidate of higher priority");
+
+  a_wake_bound :
+  assert property (!wake_missed)
+  else $error("wake candidate left pending with a slot free for it");
 
   a_promote_legal :
   assert property (!bad_promotion)
