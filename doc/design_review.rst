@@ -279,7 +279,13 @@ test that covers it.
      - A candidate is a wake candidate only when its head waited on a
        long-latency producer outside a barrier in the cycle before it became
        a candidate. Released warps rank with the barrier-release candidates.
-     - ``release_wake``, ``random_stress``, the wake-bound checker
+       Still open for a warp released with an empty instruction buffer: the
+       pool cannot see its head, so it becomes a release candidate at the
+       release and can miss the bound when its load returns later. The fix
+       needs the fetch unit or the scoreboard. It is listed as a known
+       issue.
+     - ``release_wake`` (fails in variant B), ``random_stress``, the
+       wake-bound checker and assertion
    * - S19
      - The LSU takes no request for 400 cycles and the SFU is nearly never
        ready. Three collectors hold stores and an RCP, six ALU warps share the

@@ -134,5 +134,6 @@ their reasons in `dv/mutants/waivers.txt`.
 Each line names the failing test or the missed target and its figure. The
 tests stay in the suite and are listed in `dv/known_issues.txt`.
 
+- `release_wake`, variant B, seed 1: a warp released from a barrier with an empty instruction buffer becomes a candidate at the release, before its outstanding load returns, because the pool judges only a buffered head. It ranks with the release candidates and is not active 4 cycles after the load is written (review case S18, open in part).
 - Timing: variant A meets 3.0 ns by only 0.6 ps in the layout estimate of synthesis, and the path report before buffering fails by 241.9 ps on the 48-bit issue counters behind the select loop.
 - Layout (`make pnr`), equivalence checking of the netlists, netlist simulation and the reduced-size or unit-by-unit layout that a design of this size needs have not been run, so the release checks of the requirements are not met yet.
