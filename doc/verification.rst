@@ -424,17 +424,15 @@ gives the performance figures.
 =========================  ===========  ================  ================
 Test                       Target       Variant A         Variant B
 =========================  ===========  ================  ================
-``perf_conv``              0.9 / 1.7    0.968             1.833
-``perf_conv8``             0.9 / 1.7    0.953             1.711
-``perf_conv16``            0.9 / 1.7    0.955             1.820
-``perf_conv32``            0.9 / 1.7    0.965             1.775
-``perf_random_mix``        8 % maximum  1.3 to 1.5 %      0.7 to 1.5 %
+``perf_conv``              0.9 / 1.7    0.968             1.836
+``perf_conv8``             0.9 / 1.7    0.953             1.725
+``perf_conv16``            0.9 / 1.7    0.955             1.807
+``perf_conv32``            0.9 / 1.7    0.965             1.785
+``perf_random_mix``        8 % maximum  1.3 to 1.5 %      0.6 to 1.4 %
                                         (seeds 1 to 4)    (seeds 1 to 4)
 ``random_loads``           85 %         91.5 %            85.8 %
 =========================  ===========  ================  ================
 
-Every test of the list passes except two, which the known-issues list of the
-repository names with their reasons: ``perf_conv`` and ``perf_conv32`` in
-variant B fail the 16-cycle dependency-ready check by one cycle in the opening
-load burst, while their instruction rates meet the target. Coverage and the
+Every test of the list passes, except those that the known-issues list of the
+repository names with their reasons. Coverage and the
 mutant results are given by ``make coverage`` and ``make mutants``.
