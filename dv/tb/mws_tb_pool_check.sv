@@ -41,6 +41,7 @@ module mws_tb_pool_check
 
   localparam int unsigned WAKE_BOUND = 4;
   localparam int unsigned DEP_READY_BOUND = 16;
+  localparam int unsigned WAIT_COUNT_MAX = 31;
   localparam int unsigned PIPE_PLACES = 2;
   localparam int unsigned LONG_PLACES = 3;
 
@@ -773,7 +774,8 @@ module mws_tb_pool_check
 
       for (int w = 0; w < NUM_WARPS; w++) begin
         if (!trace.warp_active[w] || issued_now[w]) wait_count[w] = 0;
-        else if (trace.warp_dep_ready[w] && issue_enable) wait_count[w]++;
+        else if (trace.warp_dep_ready[w] && issue_enable && wait_count[w] < WAIT_COUNT_MAX)
+          wait_count[w]++;
       end
 
       // A follower held behind a stalled LSU while another warp of the
