@@ -91,8 +91,9 @@ module mws_csr_checker
   // An event is added one cycle after it happens, so a frozen cycle shows
   // as a stable count one cycle later.
   a_freeze :
-  assert property (rst_n && ctrl_freeze && !counter_clear ##1 !counter_clear |=>
-    $stable(count_value))
+  assert property (rst_n && ctrl_freeze && !counter_clear ##1 !counter_clear |=> $stable(
+      count_value
+  ))
   else $error("csr: counter moved for a frozen cycle");
 
   for (genvar s = 0; s < NUM_SCHED; s++) begin : g_sched
@@ -107,18 +108,27 @@ module mws_csr_checker
     a_alu_busy :
     assert property (rst_n && !ctrl_freeze && !counter_clear ##1 !counter_clear |=>
       count_value[s][CNT_ALU_BUSY] ==
-        $past(count_value[s][CNT_ALU_BUSY]) + COUNTER_W'($past(alu_fire[s], 2)))
+        $past(
+        count_value[s][CNT_ALU_BUSY]
+    ) + COUNTER_W'($past(
+        alu_fire[s], 2
+    )))
     else $error("csr: scheduler %0d ALU busy count wrong", s);
 
     a_cycles :
     assert property (rst_n && !ctrl_freeze && !counter_clear ##1 !counter_clear |=>
-      count_value[s][CNT_CYCLES] == $past(count_value[s][CNT_CYCLES]) + 1'b1)
+      count_value[s][CNT_CYCLES] == $past(
+        count_value[s][CNT_CYCLES]
+    ) + 1'b1)
     else $error("csr: scheduler %0d cycle counter missed a cycle", s);
 
     a_issued :
     assert property (rst_n && !ctrl_freeze && !counter_clear ##1 !counter_clear |=>
-      count_value[s][CNT_ISSUED] == $past(count_value[s][CNT_ISSUED]) + COUNTER_W'($past(
-        issue.valid[s] && !issue.fault[s] && !issue.elided[s], 2)))
+      count_value[s][CNT_ISSUED] == $past(
+        count_value[s][CNT_ISSUED]
+    ) + COUNTER_W'($past(
+        issue.valid[s] && !issue.fault[s] && !issue.elided[s], 2
+    )))
     else $error("csr: scheduler %0d issue count wrong", s);
   end
 
