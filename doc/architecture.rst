@@ -100,21 +100,34 @@ absorbs a one-cycle bank conflict without losing an issue slot.
 4. Fetch and Instruction Buffer
 ===============================
 
-Each warp has a PC and a two-entry buffer of decoded instructions. Fetch sends
-one request per cycle, active-pool warps first and in the order of a rotating
-pointer within each group. A warp is fetched when it is live, has no request
-outstanding and its buffer will be empty at the end of the cycle. A warp
-emptied by the issue of the current cycle is requested in the same cycle, in
-turn with the other waiting active warps. In variant B a bit that changes at
-every meeting decides between two such warps of the two schedulers. With a
-fixed order the odd scheduler would lose every meeting and wait about twice as
-long for the port. When the PC is even both words of
-the pair are kept, and when it is odd only the upper word is kept. Buffer space
-is reserved when the request is sent, so the response has no ready and every
-fetched word is used unless a taken branch discards it. A taken branch loads
-the target PC, flushes the buffer and marks an outstanding fetch to be
-discarded on return. An error response is written into the buffer as a
-fetch-fault entry, which faults only if it reaches the head.
+Each warp has a PC and a two-entry buffer of decoded instructions. Fetch
+chooses one warp per cycle and sends its request from registers in the next
+cycle, with the address read from the chosen warp's PC. Active-pool warps go
+first, in the order of a rotating pointer within each group. A warp can be
+chosen when it is live, has no request outstanding and its buffer is empty,
+or when it issues in the current cycle and the issue either empties its
+buffer or leaves a second entry without control effect. The second case asks
+for the next pair one cycle before the warp needs it, which makes up for the
+cycle that the registered port costs when the warp goes on issuing. A warp
+chosen from the current issue takes turns with the other waiting active
+warps. In variant B a bit that changes at every meeting decides between two
+such warps of the two schedulers. With a fixed order the odd scheduler would
+lose every meeting and wait about twice as long for the port.
+
+A response is written into the buffer when the buffer is empty. Otherwise it
+waits in one of two park slots, which hold the raw 128-bit pair, and is
+written in the first cycle the buffer is empty. A parked response goes ahead
+of a new one, so the source of the decoders is known from registers, and the
+new response then takes a park slot. With both slots taken a waiting response
+is dropped and the pair is asked for again, because the PC moves only when
+the words are written. Each warp increments its own PC on that write, so the
+response warp selects only an enable and not an adder input. When the PC is
+even both words of the pair are kept, and when it is odd only the upper word
+is kept. No second entry with control effect is fetched past, so a taken
+branch never meets an outstanding fetch of its warp. A taken branch loads the
+target PC one cycle after the issue, from registers, and flushes the buffer.
+An error response is written into the buffer as a fetch-fault entry, which
+faults only if it reaches the head.
 
 5. Scoreboard and Forwarding
 ============================
@@ -362,7 +375,10 @@ The APB4 slave has no wait states. It holds the identification, configuration,
 control and status registers, the warp state bitmaps, the head of the fault
 queue and the counters. The address is decoded in the setup phase and the
 result is registered for the access phase, which still completes in its first
-cycle. Each scheduler has eleven 48-bit counters. A priority encoder picks the
+cycle. Each scheduler has eleven 48-bit counters. The events of a cycle are
+registered and added in the next cycle, so no carry chain follows the select
+loop. The event register is cleared by a counter clear and holds no event while
+the counters are frozen, which keeps the counts exact. A priority encoder picks the
 single stall cause of a cycle in which the scheduler selects nothing, in the
 order bank conflict, collector, short dependency, long dependency, barrier,
 empty buffer and no warp. Each collector keeps a bit recording that one of its
@@ -386,8 +402,15 @@ A          512          4            8            32                128
 B          256          2            8            16                128
 =========  ===========  ===========  ===========  ================  ==============
 
-The project writes its own simulation model of the macro, which returns the old
-data if a read and a write ever meet on one row. Other large arrays
+The bank registers its write port, so the macros are written one cycle after
+the request. Each macro has its own copy of the two lane bits of the write
+mask, which keeps every mask net within one macro (32 pins), and the copies
+are kept apart in synthesis. The scoreboard releases a register only in its
+write cycle, so the earliest dependent read reaches the macro two cycles
+after the request and finds the new data. An assertion checks that no read
+meets the row written in the previous cycle. The project writes its own
+simulation model of the macro, which returns the old data if a read and a
+write ever meet on one row. Other large arrays
 (instruction buffers, scoreboard, collectors, result buffers and the tag table)
 are coded as registers per entry, because the synthesis flow refuses inferred
 memories over 4,096 bits.
@@ -431,5 +454,26 @@ the hardest:
 A path that misses is pipelined in the RTL without changing the cycle-level
 rules of the specification, unless the rule itself is revised. Above 40,000
 cells, layout runs at reduced sizes or unit by unit from one configuration and
-one SDC. No synthesis, timing or layout run has been made yet, so no result is
-given here.
+one SDC.
+
+Synthesis at the slow corner (``make synth``) found three such paths, which
+were changed as follows:
+
+* The 48-bit counters added their increment behind the stall classification
+  of the select loop. Each counter now adds a registered event in the next
+  cycle (section 12), and the specification states the lag.
+* The fetch request outputs were reached from the buffer heads through the
+  select loop. They now come from registers, with a lookahead and a park for
+  early responses (section 4).
+* One lane bit of the register file write mask drove the mask pins of a whole
+  macro column. The bank now registers its write port, with a mask copy per
+  macro (section 13).
+
+Two input paths were shortened as well. Each warp increments its own PC when
+a response is written, so the response warp no longer selects an adder input,
+and the fetch pointer moves one cycle after an early grant. The remaining
+failing ends of the report before buffering, and the synthesis figures, are
+given in the README. They all load the outcome of the select loop in the
+selection cycle, in the scoreboard, the lifecycle fault records, the
+instruction buffer shift, the load tag table and the fetch unit's
+buffer-empty copy.

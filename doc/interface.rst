@@ -190,8 +190,7 @@ Port                Dir  W    Description
 Each warp has at most one request outstanding, so ``ic_rsp_warp`` identifies
 the request. The response must arrive at least one cycle after the transfer
 of its request, and responses of different warps may arrive in any order. At
-most one response arrives per cycle. Buffer space is reserved when the request
-is sent, so the response has no ready.
+most one response arrives per cycle. The response has no ready.
 
 The block requests the pair that contains the warp's PC. When the PC is odd,
 only the upper word is used. A response of a warp whose PC was redirected by a
@@ -199,15 +198,33 @@ taken branch while the request was outstanding is discarded. An error response
 causes no fault by itself. The warp faults (``FAULT_FETCH``) only when it
 reaches the first word it needed from that pair, as section 8 describes.
 
-Fetch requests are made one per cycle. A warp is fetched when it is live, has
-no request outstanding and its instruction buffer will be empty at the end of
-the cycle. Active-pool warps are served before pending ones, and a rotating
+The request outputs are driven from registers. ``ic_req_valid`` and
+``ic_req_warp`` come straight from flip-flops (``ic_req_valid`` also goes low
+in reset), and ``ic_req_addr`` is the PC register of the requesting warp, read
+through a select on ``ic_req_warp``. A warp is chosen for the port in one
+cycle and requested in the next. It can be chosen when it is live, has no
+request outstanding and either its instruction buffer is empty or it issues
+in the current cycle. A warp that issues can be chosen when the issue empties
+its buffer, or when the entry left behind is an instruction without control
+effect (``CTRL_NOP``) and without a fetch fault, which the warp is expected to
+issue next. A branch or exit that takes effect is not followed by a choice.
+One warp is chosen per cycle and only while the port is free or transfers in
+that cycle. Active-pool warps are served before pending ones, and a rotating
 pointer that starts after the warp served last orders the warps within each
-group. A warp whose buffer is emptied by an issue in the current cycle can be
-requested in that cycle. It alternates with the other waiting active warps
-when both are present. In variant B, when both schedulers empty a warp in one
-cycle, a bit that changes at every such meeting decides which of the two is
-requested first, so each scheduler wins every second meeting.
+group. A warp that issues in the current cycle alternates with the other
+waiting active warps when both are present. In variant B, when both
+schedulers issue a warp that can be chosen, a bit that changes at every such
+meeting decides which of the two goes first, so each scheduler wins every
+second meeting.
+
+A response whose warp still holds an entry waits in one of two park slots and
+is written into the buffer in the first cycle in which the buffer is empty. A
+parked response goes ahead of a response arriving in the same cycle, which
+then waits in a park slot itself. A response is discarded when its warp is no
+longer live, or when it has to wait and both park slots stay taken. The PC
+then stays, so the same pair is requested again later. A warp's request
+remains outstanding, and the warp is not requested again, until its response
+is written or discarded.
 
 3.6 ALU
 -------
@@ -1077,7 +1094,7 @@ Bits     Field            Access  Reset  Description
                                          selected complete, and launches, fetches
                                          and fault pushes go on.
 [1]      ``IRQ_EN``       RW      0      Enables ``irq``.
-[2]      ``CNT_FREEZE``   RW      0      1 holds all counters.
+[2]      ``CNT_FREEZE``   RW      0      1 stops all counters (section 12.1).
 [3]      ``CNT_CLEAR``    RW      0      Writing 1 clears all counters. Reads 0.
 =======  ===============  ======  =====  ============================================
 
@@ -1220,7 +1237,9 @@ HI [15:0]   ``COUNT_HI``  RO      0      The hold register of this counter, bits
 
 Software reads ``LO`` then ``HI`` of one counter to get a consistent 48-bit
 value. Each counter has its own hold register, so reads of other counters in
-between do no harm. Hold registers are cleared by reset only.
+between do no harm. Hold registers are cleared by reset only. A read returns
+the events up to and including the cycle before its setup phase (section
+12.1).
 
 12. Counters
 ============
@@ -1229,8 +1248,13 @@ between do no harm. Hold registers are cleared by reset only.
 -----------------
 
 Each scheduler has the counters below. They are 48 bits wide, wrap, and count
-only while ``CTRL.CNT_FREEZE`` is 0. The following table gives their indices
-and definitions.
+only while ``CTRL.CNT_FREEZE`` is 0. The event of a cycle counts when
+``CNT_FREEZE`` is 0 in that cycle, and it is added to the counter in the
+following cycle. A read in the access phase of cycle *t* therefore sees the
+events up to cycle *t* - 2. After a clear written in cycle *t*, the counters
+count the events of cycle *t* + 1 on. The counts are exact, and only their
+visibility lags by one cycle. The following
+table gives their indices and definitions.
 
 =====  ======================  ================================================
 Index  Name                    Counts
@@ -1309,11 +1333,14 @@ Several warps ready to push a record        One record enters per cycle, the fir
 APB write to ``CTRL`` and the self-clear    The APB write wins. ``CNT_CLEAR`` is
 of ``CNT_CLEAR``                            never seen as 1.
 ``CNT_CLEAR`` and a counter increment       Clear wins, so the counter reads 0 in the
-                                            next cycle.
+                                            next cycle and the event is not
+                                            counted.
 ``CNT_CLEAR`` and ``CNT_FREEZE`` written    Counters are cleared and then held.
 together
 Counter ``LO`` read and an increment        The read and the hold register take the
-                                            value at the start of the cycle.
+                                            value at the start of the cycle, which
+                                            holds the events up to two cycles
+                                            before.
 Register read and a hardware update of      The read returns the state at the start
 any status or fault register                of the cycle.
 Launch and the drain of the same slot       A slot freed in cycle *t* is free from
@@ -1361,9 +1388,12 @@ Wake, barrier-release and launch            Promoted in the order of section 9.1
 candidates for one free slot
 Taken branch and an outstanding fetch       The response is discarded when it
                                             arrives, and a new fetch follows it.
-Both schedulers empty a warp's buffer in    The scheduler favoured by a bit that
-one cycle (variant B)                       changes at every such meeting is
+Both schedulers issue a warp that fetch     The scheduler favoured by a bit that
+can choose, in one cycle (variant B)        changes at every such meeting is
                                             fetched first (section 3.5).
+Parked response and a new response in one   The parked response is written first
+cycle                                       and the new one takes a park slot
+                                            (section 3.5).
 Push into an empty queue and ``IRQ_EN``     ``irq`` rises two cycles after the push
 set                                         cycle.
 ==========================================  ==========================================
