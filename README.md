@@ -93,11 +93,11 @@ unless stated). The targets are those of the requirements.
 
 | Figure (test)                                              | Target      | Variant A    | Variant B     |
 |------------------------------------------------------------|-------------|--------------|---------------|
-| Convolution, 8 warps resident (`perf_conv8`)               | 0.9 / 1.7   | 0.953 IPC    | 1.711 IPC     |
-| Convolution, 16 warps (`perf_conv16`)                      | 0.9 / 1.7   | 0.955 IPC    | 1.820 IPC     |
-| Convolution, 32 warps (`perf_conv32`)                      | 0.9 / 1.7   | 0.965 IPC    | 1.775 IPC     |
-| ALU busy, 24 warps, 300-cycle loads (`random_loads`)       | 85 %        | 91.5 %       | 85.8 %        |
-| Bank-conflict stall, random mix (`perf_random_mix`, 4 seeds) | 8 % maximum | 1.3 to 1.5 % | 0.7 to 1.5 %  |
+| Convolution, 8 warps resident (`perf_conv8`)               | 0.9 / 1.7   | 0.953 IPC    | 1.697 IPC (missed) |
+| Convolution, 16 warps (`perf_conv16`)                      | 0.9 / 1.7   | 0.955 IPC    | 1.804 IPC     |
+| Convolution, 32 warps (`perf_conv32`)                      | 0.9 / 1.7   | 0.949 IPC    | 1.770 IPC     |
+| ALU busy, 24 warps, 300-cycle loads (`random_loads`)       | 85 %        | 91.5 %       | 85.7 %        |
+| Bank-conflict stall, random mix (`perf_random_mix`, 4 seeds) | 8 % maximum | 1.3 to 1.6 % | 0.6 to 1.4 %  |
 | Wake to eligible, slot free (wake-bound checker)           | 4 cycles    | checked      | checked       |
 
 Synthesis at the ASAP7 slow corner (`make synth`) gives the following figures.
@@ -106,18 +106,26 @@ been run.
 
 | Figure (`make synth`, slow corner, 3.0 ns)       | Variant A        | Variant B        |
 |--------------------------------------------------|------------------|------------------|
-| Cells, macros included                           | 249,861          | 363,970          |
-| Flip-flops                                       | 42,841           | 55,934           |
-| Area, of which 128 register file macros          | 69,643 um2, 35,224 um2 | 86,837 um2, 35,224 um2 |
-| Worst slack, layout estimate of synthesis        | +0.6 ps          | +7.7 ps          |
-| Worst slack, path report before buffering        | -241.9 ps        | -873.1 ps        |
+| Cells, macros included                           | 262,966          | 385,761          |
+| Flip-flops                                       | 45,374           | 60,512           |
+| Area, of which 128 register file macros          | 71,464 um2, 35,224 um2 | 89,480 um2, 35,224 um2 |
+| Worst slack, layout estimate of synthesis        | +4.7 ps          | +2.0 ps          |
+| Worst slack, path report before buffering        | -411.0 ps        | -220.4 ps        |
+| Failing ends, path report before buffering       | 4,744            | 896              |
 
 The layout estimate counts wires, the clock tree and buffering and meets the
-clock in both variants, by very little in variant A. The path report takes
-ideal clocks and unbuffered nets. In variant A it fails on the carry chain of
-the 48-bit issue counters behind the select loop and on the fetch request
-outputs. In variant B it fails where one net drives the 64 write-mask pins of a
-macro, which layout buffers.
+clock in both variants. Synthesis gives any time that the estimate leaves
+spare back for area, so the estimate ends a few picoseconds above the clock
+whatever the depth of the logic. By its own guess without wire loads, a build
+for speed would leave about 0.8 ns spare in both variants. The path report
+takes ideal clocks and unbuffered nets. The counters, the fetch request
+outputs and the register file write mask, which failed in earlier runs, are
+now driven from registers, and no failing end of the report lies in the
+register file, the macro pins, the counters or a port. Every failing end
+loads the outcome of the select loop in the selection cycle: the scoreboard's
+chain and pending state, the lifecycle fault records, the instruction buffer
+shift, the load tag table and, in variant A, 18 bits of the fetch unit's
+buffer-empty copy. Those paths are still open.
 
 Coverage (`make coverage`, Verilator, both variants merged) reached 99.9 % of
 the RTL's lines (1342 of 1344) and 99.8 % of its branches (458 of 459), with
@@ -134,8 +142,10 @@ their reasons in `dv/mutants/waivers.txt`.
 Each line names the failing test or the missed target and its figure. The
 tests stay in the suite and are listed in `dv/known_issues.txt`.
 
-- `perf_conv` and `perf_conv32`, variant B, seed 1: two warps stay dependency-ready for 17 cycles, one over the 16-cycle bound, in the convolution's opening load burst. The load tag reservation passes from one starving load warp to the next while tags are free, so loads go one at a time between the schedulers. The instruction rates meet the target.
+- `perf_conv8`, variant B: 1.697 instructions per cycle against the 1.70 target (1.711 before the fetch request port was registered). A warp that was not asked for ahead of its last issue now reaches the port one cycle later, and the two schedulers meet on the single request per cycle.
+- The load tag reservation can pass from one starving load warp to the next while tags are free. With the earlier fetch timing this held two warps of `perf_conv` and `perf_conv32` (variant B, seed 1) dependency-ready for 17 cycles, one over the 16-cycle bound. Those tests pass now because the fetch timing moved, but the case itself is not fixed.
 - Open review case S16 (design review table): with the LSU stalled and the SFU busy, the SFU and LSU quotas can hold all four collectors of a scheduler, and an ALU warp can then wait 18 to 24 cycles, over the 16-cycle bound. No test covers it yet.
 - Open review case S18: a warp released from a barrier after its load returned ranks as a wake candidate, so several such warps can delay a warp woken in the same cycle past the 4-cycle bound. No test covers it yet.
-- Timing: variant A meets 3.0 ns by only 0.6 ps in the layout estimate of synthesis, and the path report before buffering fails by 241.9 ps on the 48-bit issue counters behind the select loop.
+- Timing: the path report of `make synth` before buffering fails by 411.0 ps in variant A and 220.4 ps in variant B, on the loads of the select loop's outcome in the scoreboard, lifecycle, instruction buffer, load tags and fetch units. The layout estimate meets 3.0 ns by 4.7 ps and 2.0 ps.
+- Coverage and mutants have not been run again since the fetch, counter and register file changes. Mutant rows m011 (fetch) and m024 (register file) name lines that these changes removed.
 - Layout (`make pnr`), equivalence checking of the netlists, netlist simulation and the reduced-size or unit-by-unit layout that a design of this size needs have not been run, so the release checks of the requirements are not met yet.
