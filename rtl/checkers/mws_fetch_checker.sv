@@ -184,10 +184,12 @@ module mws_fetch_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       redirect |-> !pending[issue_warp[s]] && !(ic_rsp_valid && ic_rsp_warp == issue_warp[s]));
 
+    // The refetch is chosen in the cycle after the branch and reaches the
+    // port one cycle later.
     c_redirect_refetch :
     cover property (@(posedge clk) disable iff (!rst_n)
-      redirect ##1 ic_req_valid && ic_req_warp == $past(
-        issue_warp[s]
+      redirect ##2 ic_req_valid && ic_req_warp == $past(
+        issue_warp[s], 2
     ));
   end
 
