@@ -129,7 +129,15 @@ def check_layout(check, folder, block, source_sdc, source_exceptions):
         check.result(f"{label} routed nets", signal > 0 and unrouted == 0,
                      f"{signal - unrouted} of {signal} signal nets routed")
 
-    # Router DRC
+    # Router DRC, from its report and the last count of its log
+    route_log = os.path.join(folder, "logs", "asap7", block, "base", "5_2_route.log")
+    counts = re.findall(r"Number of violations = (\d+)", read_text(route_log)) \
+        if os.path.isfile(route_log) else []
+    if not counts:
+        check.result(f"{label} router log", False, "no violation count in 5_2_route.log")
+    else:
+        check.result(f"{label} router log", int(counts[-1]) == 0,
+                     f"{counts[-1]} violations after the last iteration")
     drc = read_text(files["drc"])
     violations = len(re.findall(r"^\s*violation type", drc, re.M | re.I))
     other = [line for line in drc.splitlines() if line.strip() and not re.match(
