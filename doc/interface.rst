@@ -1329,6 +1329,9 @@ Several workgroups complete                 Lowest index offered first, one per
 Two or more results for one bank            One write per bank per cycle, oldest
                                             arrival first. Results of different
                                             registers may be written in any order.
+                                            A result taken in cycle *t* is written
+                                            no later than cycle *t* + 16 in variant
+                                            A and *t* + 24 in variant B.
 Two results for one register                Only in an accumulate chain. The older
                                             arrives first and is written first.
 Bank read and write on one row              Does not happen, because a reader waits

@@ -438,3 +438,144 @@ repository names with their reasons: ``perf_conv`` and ``perf_conv32`` in
 variant B fail the 16-cycle dependency-ready check by one cycle in the opening
 load burst, while their instruction rates meet the target. Coverage and the
 mutant results are given by ``make coverage`` and ``make mutants``.
+
+9. Formal Proofs
+================
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal``, one sby call per
+task, and fails unless every task's status file reads PASS. A failed, undecided
+or missing task fails the target. Each harness drives its unit with free
+inputs, constrained only by the protocol of the unit's interfaces, and compares
+it with a shadow model kept in the harness. Every proof has cover tasks that
+reach the cases named below. The same properties run as concurrent assertions
+in the bound checkers under ``make test``.
+
+The following table lists the proofs. A k-induction proof (depth 1 or 2) and a
+PDR proof are both complete, unbounded proofs.
+
+=========  ===============================  ========================  ====================
+Proof      Unit                             Sizes                     Engine
+=========  ===============================  ========================  ====================
+``opc``    ``mws_opc_core``                 2 warps, 2 banks,         PDR, BMC to depth 24
+                                            3 collectors
+``ldtag``  ``mws_load_tags``                32 tags, 1 and 2          k-induction, depth 2
+                                            schedulers
+``wb``     ``mws_writeback``                Variant A and variant B   k-induction, depth 1
+                                            sizes
+``wb``     ``mws_write_arbiter``            8 entries (4 ALU, 2 SFU,  PDR
+                                            2 LSU), 2 banks
+``fq``     ``mws_fault_queue``              8 records                 k-induction, depth 2
+=========  ===============================  ========================  ====================
+
+``make formal`` runs four tasks at a time (``FORMAL_JOBS``). On the shared
+8-core machine, with other jobs running, it passed all 14 tasks in 9.5 minutes
+and 8.1 minutes of processor time, of which the collector BMC took 3.7 minutes
+and the variant B buffer proof 1.8 minutes.
+
+The load tag table, the result buffers and the fault queue take their sizes
+from the package, so they are proved at full size. On a loaded machine PDR had
+not closed the fault queue after about 10 minutes and took 10 minutes on the
+load tag table, so these proofs and the result buffer proof use k-induction
+with bitwuzla, strengthened by assertions that tie the unit's registers to the
+shadow.
+
+9.1 Load Tags
+-------------
+
+The shadow keeps the set of tags held by a load, from the cycle after its
+selection to its response, and the load of one watched tag (any tag, fixed
+per proof). A load takes a tag offered in its cycle, two loads take different
+offers, and the LSU answers only a load that holds its tag. Warps may exit or
+fault in any cycle, which the table does not see. The proof shows that the
+held set equals the table's busy bits, so a tag is freed exactly once, at its
+response, and none is lost. Every offer is a tag no load holds, the two offers
+differ, the first is made whenever a tag is free and the second whenever two
+are free, and the response lookup returns the watched load, also after its
+warp has left.
+
+9.2 Result Buffers and Bank Writes
+----------------------------------
+
+The buffer proof takes the ALU results exactly 4 cycles after each request
+transfer, for entries that dispatch took from the offered credits, and SFU
+results only for entries that hold a request. LSU responses and the tag
+table's lookup are free. The shadow records each result when it is taken and
+its target when the entry is reserved. It shows that an ALU result always
+finds its entry reserved and empty, that SFU results are always taken and LSU
+results whenever an LSU entry is free, that no result lands on one not yet
+written, and that each bank write carries exactly one waiting result with its
+row, mask, register, PC and data to its own bank. The data is followed on its
+two lowest bits, because every data bit takes the same path.
+
+The arbiter proof keeps the arrival order of the waiting entries, with the
+lower entry first within one cycle. ALU entries are always offered, and the
+SFU and LSU buffers each offer only their oldest waiting entry. The proof shows
+one write per bank and per SFU or LSU buffer, that each bank writes its oldest
+offered entry and is never idle while one is offered, and that every waiting
+entry is written within 8 cycles of its arrival at these sizes. In every cycle
+an entry waits, an older entry is written, and at most ``NUM_ENTRIES`` - 1
+entries are older when it arrives. At the sizes of the variants the same
+argument gives the bound of 16 and 24 cycles stated in the Interface
+Specification, section 13, which ``a_write_bound`` checks in simulation. The
+arbiter proof at variant A size did not close by k-induction within 15
+minutes and is not part of ``make formal``. The buffer proof shows that the arbiter's
+inputs keep to what its harness assumes: a result enters only an entry that
+waits for no write, and the bank of a waiting entry does not change. A cover shows that an SFU or LSU entry that its
+buffer does not offer can be passed by a younger entry of its bank, so "oldest
+arrival first" holds among the offered entries only.
+
+9.3 Fault Queue
+---------------
+
+The shadow is a queue of records in push order, with the push and the pop both
+decided on the occupancy at the start of the cycle. The proof shows that the
+count, ``full``, ``push_ready`` and ``head_valid`` follow the shadow and that
+the head record is always the oldest record pushed. No record is lost or
+duplicated when the queue is full or when a push and a pop meet. The covers
+reach a push into a full queue with a pop and a push into an empty queue with
+a pop.
+
+9.4 Checker Assertions
+----------------------
+
+The following table lists the concurrent assertions that carry the same
+properties into every simulation.
+
+=============================  =================================================
+Checker                        Assertions
+=============================  =================================================
+``mws_load_tags_checker``      ``a_held_shadow``, ``a_offer_first``,
+                               ``a_offer_second``, ``a_offer_held``,
+                               ``a_offer_two``, ``a_take_free``, ``a_take_two``,
+                               ``a_lookup``, and the protocol rules
+                               ``a_take_offered`` and ``a_release_held``
+``mws_writeback_checker``      ``a_alu_taken``, ``a_taken_arrive``,
+                               ``a_result_kept``, ``a_held_shadow``,
+                               ``a_lsu_ready``, ``a_write_value``,
+                               ``a_write_oldest``, ``a_write_offered``,
+                               ``a_write_bound``
+``mws_fault_queue_checker``    ``a_order_count``, ``a_order_head``
+=============================  =================================================
+
+9.5 Planted Faults
+------------------
+
+Each proof was shown to catch a deliberate test bug. ``make formal-planted``
+applies each bug below to a scratch copy of its unit in the build folder, never
+to the design, and runs the named proof task on it, with the base case of a
+k-induction proof deepened to 12 cycles. The target fails unless every proof
+fails. The following table gives the bugs and their outcomes.
+
+=====================  ================================================  ==============================
+Proof task             Fault                                             Outcome
+=====================  ================================================  ==============================
+``ldtag`` prove_a      A load response does not free its tag.            Fails at step 3, busy bits
+                                                                         differ from the held tags.
+``wb`` prove_a         An LSU response is taken while all four LSU       Fails at step 8, ready while
+                       entries are full.                                 full and a result with no
+                                                                         entry.
+``wb`` arbiter         Each bank writes its youngest offered entry.      Fails at step 2, oldest
+                                                                         offered entry not written.
+``fq`` prove           A pop of an empty queue moves the read pointer.   Fails at step 2, count and
+                                                                         ``head_valid`` differ.
+=====================  ================================================  ==============================

@@ -77,7 +77,7 @@ The test command is `.ci/run`, which runs the following make targets.
 | `lint`      | Verilator `-Wall` and slang on each variant, waivers in `rtl/lint.vlt`        |
 | `elab`      | Synthesis elaboration checks: no latch, loop, undriven or multiply driven net |
 | `test`      | Reference-model self-test, unit testbenches and all top-level tests on the simulator |
-| `formal`    | SymbiYosys proof of the operand collectors at 2 warps and 2 banks             |
+| `formal`    | SymbiYosys proofs of collectors, load tags, result buffers and fault queue    |
 | `mutants`   | The mutant table of `dv/mutants`, each fault on a scratch copy                |
 | `synth`     | Synthesis of one variant at the slow corner (`make synth VARIANT=a`)          |
 | `pnr`       | Layout under OpenROAD-flow-scripts, not run in CI                             |
@@ -122,9 +122,11 @@ macro, which layout buffers.
 Coverage (`make coverage`, Verilator, both variants merged) reached 99.9 % of
 the RTL's lines (1342 of 1344) and 99.8 % of its branches (458 of 459), with
 two exclusions whose reasons are in `dv/coverage/exclusions.txt`, and every
-cover point of the test plan. The collector proof (`make formal`) passes in
-full by PDR, with a bounded check to depth 24 and its covers. Of the 30
-mutants of `make mutants`, 24 are killed by their tests, four survivors are
+cover point of the test plan. The proofs of `make formal` pass in full with
+their covers: the collectors by PDR (and a bounded check to depth 24), the
+write arbiter at 8 entries by PDR, and the load tag table (32 tags), the result
+buffers (both variants' sizes) and the fault queue (8 records) by k-induction.
+Of the 30 mutants of `make mutants`, 24 are killed by their tests, four survivors are
 proved equivalent with eqy (`make mutants-prove`) and two are waived with
 their reasons in `dv/mutants/waivers.txt`.
 
