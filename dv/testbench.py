@@ -100,8 +100,18 @@ def command(entry, commands, root="."):
 # -----------------------------------------------------------------------------
 # Runs
 # -----------------------------------------------------------------------------
-# A time-out ends the whole process group, because a simulator leaves its
-# compile and run children behind otherwise.
+# A time-out ends every process of the run's session, not only its group,
+# because make and the proof tools under eqy start process groups of their own.
+def end_session(session):
+    for entry in filter(str.isdigit, os.listdir("/proc")):
+        try:
+            with open(f"/proc/{entry}/stat", encoding="utf-8") as handle:
+                if int(handle.read().rsplit(")", 1)[1].split()[3]) == session:
+                    os.kill(int(entry), signal.SIGKILL)
+        except (OSError, ValueError, IndexError):
+            pass
+
+
 def run(arguments, log, timeout, cwd=None):
     """Exit code (None on a time-out), seconds taken and the log text."""
     start = time.monotonic()
@@ -111,7 +121,7 @@ def run(arguments, log, timeout, cwd=None):
         try:
             code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
+            end_session(process.pid)
             process.wait()
             code = None
     with open(log, encoding="utf-8", errors="replace") as handle:
