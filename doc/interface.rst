@@ -870,10 +870,10 @@ place of a pipe is available to it when both of these hold:
 A stalled SFU or LSU therefore holds at most 2 collectors per scheduler, and a
 pipe that takes its requests keeps both of its places. While both pipes refuse
 requests, they get no more than 3 places between them, so a collector of the
-scheduler is left for other instructions. Places taken while a pipe still took its requests
-stay with their instructions when it stalls, so the two pipes can still hold
-all 4 collectors of a scheduler for a while. The issue bound counts such
-cycles as saturated (section 9.4).
+scheduler is left for other instructions. Places taken while a pipe still
+took its requests stay with their instructions when it stalls, so the two
+pipes can still hold all 4 collectors of a scheduler for a while. The issue
+bound counts such cycles as saturated (section 9.4).
 
 A warp that still has an older SFU or LSU instruction in a collector waits
 behind it, and is not dependency-ready, while the scheduler holds a follower
@@ -910,10 +910,10 @@ dependency-ready and not selected, also when the warp lacks a collector, a
 place or a load tag, and it keeps its value in other cycles. It stops at 31,
 and it returns to zero when the warp is selected or leaves the active pool.
 Warps whose counts have both reached 31 are therefore ordered by age alone. A
-warp with a wait count of 8 or more is starving, and starving warps take precedence over the
-greedy and oldest rules. Among the starving warps that are dependency-ready
-in a cycle, the largest wait count wins, and the oldest on a tie. This warp is
-the top warp of its scheduler in that cycle.
+warp with a wait count of 8 or more is starving, and starving warps take
+precedence over the greedy and oldest rules. Among the starving warps that are
+dependency-ready in a cycle, the largest wait count wins, and the oldest on a
+tie. This warp is the top warp of its scheduler in that cycle.
 
 When the top warp is not ready, the resources it lacks are reserved for it
 from the next cycle, as follows:
