@@ -250,8 +250,9 @@ Test                         Situation counted
                              a barrier release that made two or more warps of
                              the scheduler candidates.
 ``random_stress``            The LSU saturated, the SFU saturated and all 32
-                             tags in use for 1,000 cycles each, a launch while
-                             the LSU is saturated, and 20 barrier releases.
+                             tags in use for 1,000 cycles each, a launch after
+                             8 or more cycles of ``lsu_req_ready`` low, and 20
+                             barrier releases.
 ===========================  ====================================================
 
 The collector and pipe state behind these counts is kept from the trace and
@@ -274,7 +275,8 @@ Test                 Var.     Seeds  Covers
 ``random_stress``    A, B     4      Aimed at the bounds: loads of 200 to 600
                                      cycles, LSU stretches of up to 200 cycles,
                                      SFU at 20 to 50 %, unguarded barriers, more
-                                     warps than slots.
+                                     warps than slots, launches 16 to 48 cycles
+                                     apart.
 ``issue_enable``     A, B     2      ``CTRL.ISSUE_EN`` cleared in mid-traffic.
 ``reset_mid``        A, B     2      Reset at a random cycle of ``random_mix``.
 ``random_init``      A, B     2      ``random_mix`` from a random state of the

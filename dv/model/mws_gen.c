@@ -821,13 +821,14 @@ static void random_knobs(gen_t *gen, const char *name) {
     mws_knob_set("target_min_warps", 24);
   } else if (!strcmp(name, "random_stress")) {
     /* Long loads keep every tag in use, the LSU stops for stretches of up
-     * to 200 cycles and the SFU takes a request at a fraction of its rate. */
+     * to 200 cycles and the SFU takes a request at a fraction of its rate.
+     * Launches are spread out, so that many of them fall in a stretch. */
     mws_knob_set("lsu_latency_min", mws_rng_range(rng, 200, 300));
     mws_knob_set("lsu_latency_max", mws_rng_range(rng, 400, 600));
     mws_knob_set("lsu_stretch_max", 200);
     mws_knob_set("lsu_run_max", mws_rng_range(rng, 100, 400));
     mws_knob_set("sfu_req_ready_pct", mws_rng_range(rng, 20, 50));
-    mws_knob_set("launch_gap", 0);
+    mws_knob_set("launch_gap", mws_rng_range(rng, 16, 48));
     mws_knob_set("max_cycles", 400000);
   }
 }

@@ -42,6 +42,7 @@ module mws_tb_pool_check
   localparam int unsigned WAKE_BOUND = 4;
   localparam int unsigned DEP_READY_BOUND = 16;
   localparam int unsigned WAIT_COUNT_MAX = 31;
+  localparam int unsigned LSU_STALL_RUN = 8;
   localparam int unsigned PIPE_PLACES = 2;
   localparam int unsigned LONG_PLACES = 3;
 
@@ -260,6 +261,7 @@ module mws_tb_pool_check
   int unsigned tags_exhausted_run;
   int unsigned longest_exhausted_run;
   int unsigned stall_launches;
+  int unsigned lsu_low_run;
 
   // Single-cycle cover strobes
   logic cover_double_wake_barrier;
@@ -364,6 +366,7 @@ module mws_tb_pool_check
     tags_exhausted_cycles = 0;
     longest_exhausted_run = 0;
     stall_launches        = 0;
+    lsu_low_run           = 0;
     foreach (previous_dep_ready[w]) previous_dep_ready[w] = 1'b0;
     previous_active       = '0;
     previous_candidate    = '0;
@@ -1247,7 +1250,9 @@ module mws_tb_pool_check
       // Situations of the stress scenario
       if (lsu_req_valid && !lsu_req_ready) lsu_saturated_cycles++;
       if (sfu_req_valid && !sfu_req_ready) sfu_saturated_cycles++;
-      if (trace.launch_fire && lsu_req_valid && !lsu_req_ready) stall_launches++;
+      // A launch inside a stretch of 8 or more cycles with the LSU refusing
+      lsu_low_run = lsu_req_ready ? 0 : lsu_low_run + 1;
+      if (trace.launch_fire && lsu_low_run >= LSU_STALL_RUN) stall_launches++;
       if (tags_in_use >= LOAD_TAGS) begin
         tags_exhausted_cycles++;
         tags_exhausted_run++;

@@ -1350,7 +1350,7 @@ module tb
                             u_pool_check.lsu_saturated_cycles, u_pool_check.sfu_saturated_cycles,
                             u_pool_check.tags_exhausted_cycles, STRESS_CYCLES));
         end
-        if (u_pool_check.stall_launches == 0) tb_fail("no launch while the LSU was saturated");
+        if (u_pool_check.stall_launches == 0) tb_fail("no launch while the LSU was stalled");
         if (u_pool_check.barrier_releases < STRESS_RELEASES)
           tb_fail($sformatf("%0d barrier releases seen", u_pool_check.barrier_releases));
       end
