@@ -170,7 +170,7 @@ module mws_tb_pool_check
   bit          last_was_compare[NUM_WARPS];
   bit [2:0]    last_compare_reg[NUM_WARPS];
 
-  // Candidate class, and long-latency writes of the last two cycles
+  // Candidate class, head waits of the last two cycles and seen releases
   bit          wake_class      [NUM_WARPS];
   bit [1:0]    head_waited     [NUM_WARPS];
   bit          barrier_left    [NUM_WARPS];
@@ -726,7 +726,7 @@ module mws_tb_pool_check
               if (scheduler_of(y) == s && previous_candidate[y] && !trace.warp_active[y] &&
                   previous_age[y] >= PROMOTE_AGE_LIMIT + AGE_MARGIN) begin
                 fail($sformatf("%s candidate %0d promoted after %0d cycles while warp %0d waited %0d cycles as a candidate",
-                               from_launch[x] ? "launch" : at_barrier[x] ? "barrier-release" : "wake",
+                               wake_class[x] ? "wake" : from_launch[x] ? "launch" : "barrier-release",
                                x, previous_age[x], y, previous_age[y]));
                 break;
               end
