@@ -91,10 +91,10 @@ EQUIV_THREADS ?= 4
 EQUIV_BUDGET  ?= 3600
 EQUIV_LIBS     = $(SYN_LIBS)
 
-# Proof of netlist $(2) of variant $(1) in folder $(3), guided by the stages of
-# synthesis in $(4). eqcheck runs in the real folder with its inputs one level
-# below, and only its exit 0 is a pass. The macros are cells of their library,
-# so they are compared at their pins.
+# Proof of netlist $(2) of variant $(1) against the RTL in folder $(3), guided
+# by the stages of synthesis in $(4). eqcheck runs in the real folder with its
+# inputs one level below, and only its exit 0 is a pass. The macros are cells
+# of their library, so they are compared at their pins.
 define EQUIV_CMD
 @test -f $(2) || { echo "missing netlist $(2)"; exit 1; }
 @test -d $(4) || { echo "missing synthesis stages $(4)"; exit 1; }
@@ -125,6 +125,34 @@ cd $(3) && $(EQUIVALENCE) --config job.yaml > run.log 2>&1; status=$$?; \
   tail -n 5 run.log; echo "equivalence exit $$status"; exit $$status
 endef
 
+
+# Proof of the routed netlist $(3) against the synthesized netlist $(2) of
+# variant $(1), register by register from the first clock, in folder $(4). The
+# router keeps every register, so the proof is combinational between them.
+define EQUIV_PAIR_CMD
+@test -f $(2) || { echo "missing netlist $(2)"; exit 1; }
+@test -f $(3) || { echo "missing netlist $(3)"; exit 1; }
+@command -v $(EQUIVALENCE) >/dev/null || { echo "missing $(EQUIVALENCE)"; exit 1; }
+rm -rf $(4) && mkdir -p $(4)/in
+cp $(2) $(4)/in/syn.v
+cp $(3) $(4)/in/net.v
+{ echo "input_paths:"; \
+  echo "  - 'in/syn.v'"; \
+  echo "  - 'in/net.v'"; \
+  echo "verilog_design1_top: 'mws_top_$(1)'"; \
+  echo "verilog_design2_top: 'mws_top_$(1)'"; \
+  separator=""; printf "liberty_files: ["; for lib in $(EQUIV_LIBS); do \
+    printf "%s'%s'" "$$separator" "$$lib"; separator=", "; done; echo "]"; \
+  echo "mode: strict"; \
+  echo "registers: paired"; \
+  echo "clock: ['clk']"; \
+  echo "threads: $(EQUIV_THREADS)"; \
+  echo "budget_wall_s: $(EQUIV_BUDGET)"; \
+  echo "report_json: 'report.json'"; \
+  echo "log_file: 'detail.log'"; } > $(4)/job.yaml
+cd $(4) && $(EQUIVALENCE) --config job.yaml > run.log 2>&1; status=$$?; \
+  tail -n 2 run.log; echo "equivalence exit $$status"; exit $$status
+endef
 
 # -----------------------------------------------------------------------------
 # Netlist simulation from unknown values
