@@ -14,7 +14,7 @@ LINT_FILES     = -f rtl/mws_$(1).f -f rtl/mws_macro_model.f
 #   DECLFILENAME  interfaces and the macro model are named by their role, not their file
 LINT_WAIVERS  := -Wno-DECLFILENAME
 
-.PHONY: all lint elab test coverage formal synth pnr pnr-check equiv gls mutants mutants-prove mutants-draw model-selftest check-tools $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
+.PHONY: all lint elab test coverage formal synth pnr pnr-check equiv equiv-rtl equiv-pnr gls mutants mutants-prove mutants-draw model-selftest check-tools $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
 
 all: lint test elab
 
@@ -115,7 +115,6 @@ pnr: check-tools
 # -----------------------------------------------------------------------------
 PNR_FINAL    = $(BUILD)/pnr/$(VARIANT)/results/asap7/mws_top_$(VARIANT)/base/6_final.v
 SYN_NETLIST  = $(BUILD)/syn/$(VARIANT)/mws_top_$(VARIANT).v
-EQUIV_FROM  ?= pnr
 GLS_FROM    ?= syn
 GLS_TESTS   ?= smoke:1 smoke:2
 GLS_DIR      = $(BUILD)/gls/$(VARIANT)-$(GLS_FROM)
@@ -125,9 +124,17 @@ pnr-check:
 	$(if $(filter $(VARIANT),$(VARIANTS)),,$(error VARIANT must be one of: $(VARIANTS)))
 	python3 syn/check_layout.py --sdc syn/mws.sdc $(BUILD)/pnr/$(VARIANT):mws_top_$(VARIANT)
 
-equiv: check-tools
+# The routed netlist is proved in two steps: the synthesized netlist against
+# the RTL, then the routed netlist against the synthesized one
+equiv: equiv-rtl equiv-pnr
+
+equiv-rtl: check-tools
 	$(if $(filter $(VARIANT),$(VARIANTS)),,$(error VARIANT must be one of: $(VARIANTS)))
-	$(call EQUIV_CMD,$(VARIANT),$(call netlist_of,$(EQUIV_FROM)),$(BUILD)/equiv/$(VARIANT)-$(EQUIV_FROM),$(BUILD)/syn/$(VARIANT)/stages)
+	$(call EQUIV_CMD,$(VARIANT),$(SYN_NETLIST),$(BUILD)/equiv/$(VARIANT)-rtl,$(BUILD)/syn/$(VARIANT)/stages)
+
+equiv-pnr: check-tools
+	$(if $(filter $(VARIANT),$(VARIANTS)),,$(error VARIANT must be one of: $(VARIANTS)))
+	$(call EQUIV_PAIR_CMD,$(VARIANT),$(SYN_NETLIST),$(PNR_FINAL),$(BUILD)/equiv/$(VARIANT)-pnr)
 
 # Each run must print the testbench's PASS line and the netlist monitor's
 gls: check-tools
