@@ -81,6 +81,9 @@ The test command is `.ci/run`, which runs the following make targets.
 | `mutants`   | The mutant table of `dv/mutants`, each fault on a scratch copy                |
 | `synth`     | Synthesis of one variant at the slow corner (`make synth VARIANT=a`)          |
 | `pnr`       | Layout under OpenROAD-flow-scripts, not run in CI                             |
+| `pnr-check` | Sign-off checks on the reports of a finished layout (`syn/check_layout.py`)   |
+| `equiv`     | Equivalence of the routed netlist to the RTL, through the synthesized netlist |
+| `gls`       | Netlist simulation of the smoke test from unknown values, beside an RTL copy  |
 
 `make test ONLY='regex' VARIANT=a` runs a subset. The tool commands and
 versions behind these targets are in `tools/`, described in
@@ -101,8 +104,6 @@ unless stated). The targets are those of the requirements.
 | Wake to eligible, slot free (wake-bound checker)           | 4 cycles    | checked      | checked       |
 
 Synthesis at the ASAP7 slow corner (`make synth`) gives the following figures.
-Layout (`make pnr`), equivalence of the netlists and netlist simulation have not
-been run.
 
 | Figure (`make synth`, slow corner, 3.0 ns)       | Variant A        | Variant B        |
 |--------------------------------------------------|------------------|------------------|
@@ -118,6 +119,50 @@ ideal clocks and unbuffered nets. In variant A it fails on the carry chain of
 the 48-bit issue counters behind the select loop and on the fetch request
 outputs. In variant B it fails where one net drives the 64 write-mask pins of a
 macro, which layout buffers.
+
+### Layout, equivalence and netlist simulation
+
+Each variant is laid out whole (`make pnr`), from `syn/config.mk` and
+`syn/mws.sdc`, at 3.0 ns with the WC and BC corners. From clock tree synthesis
+on, the port delays of the constraints count from a register's clock pin
+(`syn/port_reference.tcl`), because the system's registers at the ports sit on
+a tree balanced to the block's own. The first layout of variant A timed the
+ports against the ideal clock at the port. Its tree reaches the registers
+512 to 543 ps after the clock pin at WC, so hold failed by 485 ps on 36,920
+ends (the reset input reaches every flip-flop), and hold repair stopped at its
+buffer limit.
+
+The second layout of variant A did not finish within the session. The
+following table gives its figures up to the stage that it reached.
+
+| Figure (`make pnr VARIANT=a`, second layout)           | Value                          |
+|--------------------------------------------------------|--------------------------------|
+| Die, utilization after global route                    | 423 x 423 um, 44 %             |
+| Hold buffers inserted (clock tree, global route)       | 29,232 and 2,366               |
+| Setup worst slack after global route, WC and BC        | +124.1 ps, +639.0 ps           |
+| Hold worst slack after global route, WC and BC         | +18.7 ps, -0.05 ps (one end)   |
+| Maximum slew violations after global route             | 9 (hold buffer inputs)         |
+| Router DRC violations, detailed route                  | 11,500 after iteration 4       |
+| Wall time to the start of detailed route (4 threads)   | 50 min                         |
+
+The per-corner slacks were read by `syn/signoff.tcl` on the global route
+database of the run. Sampled router violations (400 of 10,012 "Fixed Spacing"
+on M4) all lie within 3 um of a register file macro, and the macro placer
+spread the 128 macros over the die with a 2 um halo. Variant B was synthesized
+(`make synth VARIANT=b`) but not laid out, for lack of time.
+
+`make equiv` proves the routed netlist in two steps. The global route netlist
+of the second layout of variant A (written from `5_1_grt.odb`, before detailed
+route, which changes no logic) was proved equal to the synthesized netlist,
+register by register with the 128 macros compared at their pins, with the
+settings of `make equiv-pnr` (35 min wall). The proof of the synthesized netlist against
+the RTL (`make equiv-rtl`) is given below.
+
+`make gls` runs the smoke test (seeds 1 and 2) on the synthesized netlist of
+each variant from unknown values, beside an RTL copy on the same inputs. Both
+variants pass, with no output bit of the netlist differing from a known RTL bit
+(234 and 283 cycles compared, seed 1) and all 11 control outputs known when
+reset is released.
 
 Coverage (`make coverage`, Verilator, both variants merged) reached 99.9 % of
 the RTL's lines (1342 of 1344) and 99.8 % of its branches (458 of 459), with
@@ -138,4 +183,4 @@ tests stay in the suite and are listed in `dv/known_issues.txt`.
 - Open review case S16 (design review table): with the LSU stalled and the SFU busy, the SFU and LSU quotas can hold all four collectors of a scheduler, and an ALU warp can then wait 18 to 24 cycles, over the 16-cycle bound. No test covers it yet.
 - Open review case S18: a warp released from a barrier after its load returned ranks as a wake candidate, so several such warps can delay a warp woken in the same cycle past the 4-cycle bound. No test covers it yet.
 - Timing: variant A meets 3.0 ns by only 0.6 ps in the layout estimate of synthesis, and the path report before buffering fails by 241.9 ps on the 48-bit issue counters behind the select loop.
-- Layout (`make pnr`), equivalence checking of the netlists, netlist simulation and the reduced-size or unit-by-unit layout that a design of this size needs have not been run, so the release checks of the requirements are not met yet.
+- Layout: the second whole layout of variant A had not finished detailed route at the end of the session (11,500 router violations after iteration 4, at the register file macros), so `make pnr-check` and `make equiv-pnr` on its final netlist have not been run. Variant B has not been laid out, and no unit-by-unit or reduced-size layout has been run. The release checks of the requirements are not met yet.
