@@ -511,13 +511,14 @@ The arbiter proof keeps the arrival order of the waiting entries, with the
 lower entry first within one cycle. ALU entries are always offered, and the
 SFU and LSU buffers each offer only their oldest waiting entry. The proof shows
 one write per bank and per SFU or LSU buffer, that each bank writes its oldest
-offered entry and is never idle while one is offered, and that every waiting
+offered entry and is never idle while one is offered, that the oldest waiting
+entry of all is always written, and that every waiting
 entry is written within 8 cycles of its arrival at these sizes. In every cycle
 an entry waits, an older entry is written, and at most ``NUM_ENTRIES`` - 1
 entries are older when it arrives. At the sizes of the variants the same
 argument gives the bound of 16 and 24 cycles stated in the Interface
 Specification, section 13, which ``a_write_bound`` checks in simulation. The
-arbiter proof at variant A size did not close by k-induction within 15
+arbiter proof at variant A size did not close by k-induction within 25
 minutes and is not part of ``make formal``. The buffer proof shows that the arbiter's
 inputs keep to what its harness assumes: a result enters only an entry that
 waits for no write, and the bank of a waiting entry does not change. A cover shows that an SFU or LSU entry that its
@@ -562,9 +563,9 @@ Checker                        Assertions
 
 Each proof was shown to catch a deliberate test bug. ``make formal-planted``
 applies each bug below to a scratch copy of its unit in the build folder, never
-to the design, and runs the named proof task on it, with the base case of a
-k-induction proof deepened to 12 cycles. The target fails unless every proof
-fails. The following table gives the bugs and their outcomes.
+to the design, and runs the named proof task on it. A k-induction task runs
+there as a bounded check of 12 cycles, so that the bug shows as a
+counterexample trace. The target fails unless every proof fails. The following table gives the bugs and their outcomes.
 
 =====================  ================================================  ==============================
 Proof task             Fault                                             Outcome

@@ -86,10 +86,13 @@ def plant(build, proof, task, source, text, replacement):
     if len(pattern.findall(sby_text)) != 1:
         raise SystemExit(f"{proof}.sby: {source} not listed once")
     sby_text = pattern.sub(str(copy.relative_to(ROOT)), sby_text)
-    # Deepen the base case of an induction proof, so that the fault shows as
-    # a counterexample trace rather than as a failed induction step
-    sby_text = re.sub(r"^(" + re.escape(task) + r": depth) \d+$", r"\1 " + str(PLANTED_DEPTH),
-                      sby_text, flags=re.MULTILINE)
+    # Run an induction task as a deeper bounded check, so that the fault shows
+    # as a counterexample trace rather than as a failed induction step
+    depth = re.compile(r"^" + re.escape(task) + r": depth \d+$", re.MULTILINE)
+    if depth.search(sby_text):
+        sby_text = depth.sub(f"{task}: depth {PLANTED_DEPTH}", sby_text)
+        sby_text = re.sub(r"^" + re.escape(task) + r": mode prove$", f"{task}: mode bmc",
+                          sby_text, flags=re.MULTILINE)
     sby_copy = scratch / f"{proof}.sby"
     sby_copy.write_text(sby_text)
     return sby_copy.relative_to(ROOT)

@@ -5,8 +5,9 @@ cover_a cover a
 cover_b cover b
 
 [options]
-prove: mode prove
+prove_a: mode prove
 prove_a: depth 2
+prove_b: mode prove
 prove_b: depth 2
 cover: mode cover
 cover: depth 40

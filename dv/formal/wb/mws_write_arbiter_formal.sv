@@ -170,6 +170,7 @@ module mws_write_arbiter_formal #(
         end
       end
       if (offered[i] && bank_grant[bank_q[i]] == '0) never_idle = 1'b0;
+      if (waiting_q[i] && ahead[i] == '0 && !grant[i]) never_idle = 1'b0;
 
       // Every waiting entry is written within the bound
       if (waiting_q[i] && int'(sh_age[i]) + int'(ahead[i]) >= WRITE_BOUND) within_bound = 1'b0;
