@@ -508,22 +508,22 @@ row, mask, register, PC and data to its own bank. The data is followed on its
 two lowest bits, because every data bit takes the same path.
 
 The arbiter proof keeps the arrival order of the waiting entries, with the
-lower entry first within one cycle. ALU entries are always offered, and the
-SFU and LSU buffers each offer only their oldest waiting entry. The proof shows
-one write per bank and per SFU or LSU buffer, that each bank writes its oldest
+lower entry first within one cycle. ALU entries are always offered, and the SFU
+and LSU buffers each offer only their oldest waiting entry. The proof shows one
+write per bank and per SFU or LSU buffer, that each bank writes its oldest
 offered entry and is never idle while one is offered, that the oldest waiting
-entry of all is always written, and that every waiting
-entry is written within 8 cycles of its arrival at these sizes. In every cycle
-an entry waits, an older entry is written, and at most ``NUM_ENTRIES`` - 1
-entries are older when it arrives. At the sizes of the variants the same
-argument gives the bound of 16 and 24 cycles stated in the Interface
-Specification, section 13, which ``a_write_bound`` checks in simulation. The
-arbiter proof at variant A size did not close by k-induction within 25
-minutes and is not part of ``make formal``. The buffer proof shows that the arbiter's
-inputs keep to what its harness assumes: a result enters only an entry that
-waits for no write, and the bank of a waiting entry does not change. A cover shows that an SFU or LSU entry that its
-buffer does not offer can be passed by a younger entry of its bank, so "oldest
-arrival first" holds among the offered entries only.
+entry of all is always written, and that every waiting entry is written within
+8 cycles of its arrival at these sizes. In every cycle an entry waits, an older
+entry is written, and at most ``NUM_ENTRIES`` - 1 entries are older when it
+arrives. At the sizes of the variants the same argument gives the bound of 16
+and 24 cycles stated in the Interface Specification, section 13, which
+``a_write_bound`` checks in simulation. The arbiter proof at variant A size did
+not close by k-induction within 25 minutes and is not part of ``make formal``.
+The buffer proof shows that the arbiter's inputs keep to what its harness
+assumes: a result enters only an entry that waits for no write, and the bank of
+a waiting entry does not change. A cover shows that an SFU or LSU entry that
+its buffer does not offer can be passed by a younger entry of its bank, so
+"oldest arrival first" holds among the offered entries only.
 
 9.3 Fault Queue
 ---------------
