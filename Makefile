@@ -66,12 +66,13 @@ coverage:
 # Mutation testing on scratch copies of the RTL
 # -----------------------------------------------------------------------------
 MUTANTS_TABLE ?= dv/mutants/mutants.tsv
+MUTANTS_JOBS  ?= 4
 
 mutants: check-tools
 	MWS_SIM_CMD='$(SIM_CMD)' MWS_SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' \
 	  MWS_UNIT_SIM_CMD='$(UNIT_SIM_CMD)' \
 	  python3 dv/mutants/run.py --table $(MUTANTS_TABLE) --build $(BUILD)/mutants \
-	  --enabled dv/mutants/enabled_units.txt $(if $(IDS),--ids $(IDS)) \
+	  --jobs $(MUTANTS_JOBS) --enabled dv/mutants/enabled_units.txt $(if $(IDS),--ids $(IDS)) \
 	  $(if $(RECORD),--record)
 
 # Equivalence proofs of the surviving mutants listed in dv/mutants/equivalence.txt
