@@ -151,17 +151,17 @@ module mws_lifecycle_masked
   assign push_valid = fault_bus.push_valid;
 
   // Launch slot and warp start, masked as their readers use them. The slot
-  // goes only to the trace view, which mws_core.sv:436-437 pairs with the
+  // goes only to the trace view, which mws_core.sv:440-441 pairs with the
   // launch port transfer. The start warp is read under launch.start alone, in
-  // mws_fetch.sv:274, mws_ibuffer.sv:46-47, mws_pool_sched.sv:109 (through
-  // mws_pool.sv:32-33), mws_predicate.sv:29-30 and 50-51 and
+  // mws_fetch.sv:377 and 396, mws_ibuffer.sv:46-47, mws_pool_sched.sv:109
+  // (through mws_pool.sv:32-33), mws_predicate.sv:29-30 and 50-51 and
   // mws_scoreboard.sv:79, all under rtl/core.
   assign launch_slot = (launch_valid && launch_ready) ? slot : '0;
   assign start_warp  = launch_bus.start ? launch_bus.warp : '0;
 
   // Fault record, masked by push_valid. The fault queue stores it only on a
   // push transfer (mws_fault_queue.sv:30 and 55-57), and the trace view pairs
-  // it with the same transfer (mws_core.sv:462-463).
+  // it with the same transfer (mws_core.sv:466-467).
   assign push_rec    = fault_bus.push_valid ? fault_bus.push_rec : '0;
 
 endmodule

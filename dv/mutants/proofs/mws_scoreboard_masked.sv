@@ -117,9 +117,9 @@ module mws_scoreboard_masked
 
   // The chain tag is read only by the supersede check of writeback, through
   // issue, and only under the chain flag, so sb.chain masks it here. The head
-  // warp's flag and tag are passed in rtl/core/mws_issue.sv:123-124,
+  // warp's flag and tag are passed in rtl/core/mws_issue.sv:127-128,
   // issue.chain is driven from sb.chain of the picked warp in
-  // rtl/core/mws_issue_sched.sv:322-323, and issue.chain_tag is compared
+  // rtl/core/mws_issue_sched.sv:350-351, and issue.chain_tag is compared
   // only under issue.chain in rtl/core/mws_writeback.sv:165-166.
   for (genvar w = 0; w < NUM_WARPS; w++) begin : g_chain_tag
     assign chain_tag[w] = sb_bus.chain[w] ? sb_bus.chain_tag[w] : '0;
