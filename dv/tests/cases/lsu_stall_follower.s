@@ -10,6 +10,12 @@
 ; variants. Fourteen warps run independent IADDs, seven of them beside the
 ; stores on scheduler 0, and every head that is not a store is an ALU
 ; instruction, so the ALU is never saturated.
+
+; The second store sits at an even word, so the IADD after it arrives in the
+; same fetched pair and is selected before slot 2's store takes the other LSU
+; place. A refetch between them lets that store win the place. The last IADD
+; of the program keeps the later programs at the word addresses this timing
+; was measured with.
 .knob lsu_stall_start=1
 .knob lsu_stall_cycles=100
 .knob max_cycles=20000
@@ -19,7 +25,6 @@ first:  s2r r0, lane
         movi r2, 0x50000
         iadd r2, r2, r0
         st [r2+0], r0
-        iadd r10, r0, r1
         iadd r11, r0, r1
         st [r2+16], r1
         iadd r10, r0, r1
@@ -62,6 +67,7 @@ first:  s2r r0, lane
         iadd r15, r0, r1
         iadd r16, r0, r1
         iadd r17, r0, r1
+        iadd r10, r0, r1
         exit
 
 second: s2r r0, lane

@@ -9,6 +9,9 @@
 ; holding the tag reservation, until its first load returns an error and
 ; halts it. The fillers come back for 32 more tags after their first loads
 ; return, and must get them. Two ALU warps keep the scheduler issuing.
+
+; The chain has eight RCPs, so the fillers hold all their tags over 60 cycles
+; before the second load reaches the head.
 .knob lsu_latency_min=600
 .knob lsu_latency_max=600
 .knob idle_limit=5000
@@ -24,7 +27,11 @@ halted: s2r r0, lane
         rcp r8, r7
         rcp r9, r8
         rcp r10, r9
-        f2i r11, r10
+        rcp r14, r10
+        rcp r15, r14
+        rcp r16, r15
+        rcp r17, r16
+        f2i r11, r17
         iadd r12, r2, r11
         ld r5, [r12+16]
         iadd r13, r4, r5
