@@ -342,8 +342,9 @@ tag table keeps its warp, destination, lane mask and PC until the response.
 
 Each pipe has an unordered result buffer: 8 entries per ALU port, 4 for the
 SFU and 4 for the LSU. The write arbiter of each bank grants one entry per
-cycle among those that target it, oldest arrival first, and writes it with its
-lane mask. The ALU is never stalled and no result is dropped. Compare results
+cycle among those offered to it, oldest arrival first, and writes it with its
+lane mask. The SFU and LSU buffers offer only their oldest entry, so an ALU
+result can pass an SFU or LSU result that waits behind another bank's write. The ALU is never stalled and no result is dropped. Compare results
 bypass the banks and merge into the predicate file under their guard mask.
 
 Results of one register meet only in an accumulate chain, because every other

@@ -1390,7 +1390,13 @@ Two launches in consecutive cycles          Each takes the slot given by section
 Several workgroups complete                 Lowest index offered first, one per
                                             transfer. An offer stays until taken.
 Two or more results for one bank            One write per bank per cycle, oldest
-                                            arrival first. Results of different
+                                            arrival first among the results
+                                            offered. The SFU and the LSU buffer
+                                            each offer only their oldest result,
+                                            so a younger ALU result can be
+                                            written ahead of an SFU or LSU result
+                                            that waits behind another in its
+                                            buffer. Results of different
                                             registers may be written in any order.
                                             A result taken in cycle *t* is written
                                             no later than cycle *t* + 16 in variant
