@@ -29,7 +29,7 @@ TOOL_CHECK = command -v $(SIMULATOR) >/dev/null && command -v $(SYNTHESIS) >/dev
 # -----------------------------------------------------------------------------
 SYN_THREADS   ?= 8
 SYN_EFFORT    ?= high
-SYN_GOAL      ?= balanced
+SYN_GOAL      ?= speed
 SYN_LIB_DIR    = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_CELL_LIBS  = asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
