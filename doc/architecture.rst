@@ -471,9 +471,10 @@ were changed as follows:
 
 Two input paths were shortened as well. Each warp increments its own PC when
 a response is written, so the response warp no longer selects an adder input,
-and the fetch pointer moves one cycle after an early grant. The remaining
-failing ends of the report before buffering, and the synthesis figures, are
-given in the README. They all load the outcome of the select loop in the
-selection cycle, in the scoreboard, the lifecycle fault records, the
-instruction buffer shift, the load tag table and the fetch unit's
-buffer-empty copy.
+and the fetch pointer moves one cycle after an early grant. Synthesized for
+speed, both variants then meet the clock with no failing end before
+buffering. Synthesized at the balanced goal, which gives spare time back for
+area, the report before buffering still fails on the loads of the select
+loop's outcome in the selection cycle: the scoreboard, the lifecycle fault
+records, the instruction buffer shift, the load tag table and the fetch
+unit's buffer-empty copy. The README gives the figures.

@@ -106,26 +106,32 @@ been run.
 
 | Figure (`make synth`, slow corner, 3.0 ns)       | Variant A        | Variant B        |
 |--------------------------------------------------|------------------|------------------|
-| Cells, macros included                           | 262,966          | 385,761          |
-| Flip-flops                                       | 45,374           | 60,512           |
-| Area, of which 128 register file macros          | 71,464 um2, 35,224 um2 | 89,480 um2, 35,224 um2 |
-| Worst slack, layout estimate of synthesis        | +4.7 ps          | +2.0 ps          |
-| Worst slack, path report before buffering        | -411.0 ps        | -220.4 ps        |
-| Failing ends, path report before buffering       | 4,744            | 896              |
+| Cells, macros included                           | 299,325          | 445,117          |
+| Flip-flops                                       | 45,374           | 60,517           |
+| Area, of which 128 register file macros          | 75,792 um2, 35,224 um2 | 95,473 um2, 35,224 um2 |
+| Period by the layout estimate of synthesis       | 1,463 ps         | 1,350 ps         |
+| Worst slack, path report before buffering        | +647.2 ps        | +710.4 ps        |
+| Worst register-to-register slack, same report    | +962.8 ps        | +1,145.2 ps      |
 
-The layout estimate counts wires, the clock tree and buffering and meets the
-clock in both variants. Synthesis gives any time that the estimate leaves
-spare back for area, so the estimate ends a few picoseconds above the clock
-whatever the depth of the logic. By its own guess without wire loads, a build
-for speed would leave about 0.8 ns spare in both variants. The path report
-takes ideal clocks and unbuffered nets. The counters, the fetch request
-outputs and the register file write mask, which failed in earlier runs, are
-now driven from registers, and no failing end of the report lies in the
-register file, the macro pins, the counters or a port. Every failing end
-loads the outcome of the select loop in the selection cycle: the scoreboard's
-chain and pending state, the lifecycle fault records, the instruction buffer
-shift, the load tag table and, in variant A, 18 bits of the fetch unit's
-buffer-empty copy. Those paths are still open.
+Synthesis builds for speed by default, at a period of its own, and the layout
+estimate (wires, clock tree, buffers at the ports) puts that period at about
+half the 3.0 ns clock in both variants. The path report takes ideal clocks and
+unbuffered nets and has no failing end in any group (register to register,
+inputs, outputs, macro pins and macro outputs). The worst path of the report
+runs from an input to an output, and the longest estimated paths run from the
+instruction buffer heads through the select loop into the scoreboard and from
+the fetch request register into the drain logic. The counters, the fetch
+request outputs and the register file write mask, which failed in earlier
+runs, are driven from registers.
+
+With `SYN_GOAL=balanced` synthesis gives the spare time back for area: 262,966
+and 385,761 cells, 71,464 and 89,480 um2, a layout estimate that meets the clock
+by 4.7 ps and 2.0 ps, and a path report before buffering that fails by
+411.0 ps (4,744 ends) and 220.4 ps (896 ends). Every failing end there loads the
+outcome of the select loop in the selection cycle: the scoreboard's chain and
+pending state, the lifecycle fault records, the instruction buffer shift, the
+load tag table and, in variant A, 18 bits of the fetch unit's buffer-empty
+copy.
 
 Coverage (`make coverage`, Verilator, both variants merged) reached 99.9 % of
 the RTL's lines (1342 of 1344) and 99.8 % of its branches (458 of 459), with
@@ -146,6 +152,6 @@ tests stay in the suite and are listed in `dv/known_issues.txt`.
 - The load tag reservation can pass from one starving load warp to the next while tags are free. With the earlier fetch timing this held two warps of `perf_conv` and `perf_conv32` (variant B, seed 1) dependency-ready for 17 cycles, one over the 16-cycle bound. Those tests pass now because the fetch timing moved, but the case itself is not fixed.
 - Open review case S16 (design review table): with the LSU stalled and the SFU busy, the SFU and LSU quotas can hold all four collectors of a scheduler, and an ALU warp can then wait 18 to 24 cycles, over the 16-cycle bound. No test covers it yet.
 - Open review case S18: a warp released from a barrier after its load returned ranks as a wake candidate, so several such warps can delay a warp woken in the same cycle past the 4-cycle bound. No test covers it yet.
-- Timing: the path report of `make synth` before buffering fails by 411.0 ps in variant A and 220.4 ps in variant B, on the loads of the select loop's outcome in the scoreboard, lifecycle, instruction buffer, load tags and fetch units. The layout estimate meets 3.0 ns by 4.7 ps and 2.0 ps.
+- Timing: `make synth` meets 3.0 ns with margin at the speed goal. At the balanced goal the path report before buffering fails by 411.0 ps in variant A and 220.4 ps in variant B, on the loads of the select loop's outcome in the scoreboard, lifecycle, instruction buffer, load tag and fetch units.
 - Coverage and mutants have not been run again since the fetch, counter and register file changes. Mutant rows m011 (fetch) and m024 (register file) name lines that these changes removed.
 - Layout (`make pnr`), equivalence checking of the netlists, netlist simulation and the reduced-size or unit-by-unit layout that a design of this size needs have not been run, so the release checks of the requirements are not met yet.
