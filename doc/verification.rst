@@ -513,6 +513,25 @@ Test                       Target       Variant A         Variant B
 ``random_loads``           85 %         91.5 %            85.8 %
 =========================  ===========  ================  ================
 
+The following table gives the bound figures of the stress tests, from the
+``POOL`` lines of ``make test ONLY='quota_cap|release_wake|random_stress'``.
+The ALU wait is the longest dependency-ready wait of an ALU or compare head in
+a window with no pipe saturated, against the bound of 16 cycles.
+
+===================  ===============================  ============  ============
+Test                 Figure                           Variant A     Variant B
+===================  ===============================  ============  ============
+``quota_cap``        Longest ALU wait                 16            17, in a
+                                                                    window with
+                                                                    full
+                                                                    collectors
+``random_stress``    Longest ALU wait (seeds 1 to 4)  11 to 12      10 to 11
+``random_stress``    Longest run with all 32 tags in  108 to 189    162 to 229
+                     use (seeds 1 to 4)
+``release_wake``     Judged wakes within a cycle of   7             9, one of
+                     a barrier release                              them late
+===================  ===============================  ============  ============
+
 Every test of the list passes, except those that the known-issues list of the
 repository names with their reasons. Coverage and the
 mutant results are given by ``make coverage`` and ``make mutants``.
