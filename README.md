@@ -132,8 +132,10 @@ ports against the ideal clock at the port. Its tree reaches the registers
 ends (the reset input reaches every flip-flop), and hold repair stopped at its
 buffer limit.
 
-The second layout of variant A did not finish within the session. The
-following table gives its figures up to the stage that it reached.
+The second layout of variant A did not finish within the session. Detailed
+route was stopped during its sixth iteration, after 57 minutes, to leave the
+machine to the equivalence proofs. The following table gives the figures up to
+that point.
 
 | Figure (`make pnr VARIANT=a`, second layout)           | Value                          |
 |--------------------------------------------------------|--------------------------------|
@@ -142,21 +144,25 @@ following table gives its figures up to the stage that it reached.
 | Setup worst slack after global route, WC and BC        | +124.1 ps, +639.0 ps           |
 | Hold worst slack after global route, WC and BC         | +18.7 ps, -0.05 ps (one end)   |
 | Maximum slew violations after global route             | 9 (hold buffer inputs)         |
-| Router DRC violations, detailed route                  | 11,500 after iteration 4       |
+| Router DRC violations, detailed route                  | 10,864 after iteration 5       |
 | Wall time to the start of detailed route (4 threads)   | 50 min                         |
 
 The per-corner slacks were read by `syn/signoff.tcl` on the global route
-database of the run. Sampled router violations (400 of 10,012 "Fixed Spacing"
-on M4) all lie within 3 um of a register file macro, and the macro placer
-spread the 128 macros over the die with a 2 um halo. Variant B was synthesized
+database of the run. After the second router iteration 10,012 of the
+violations were of the type Fixed Spacing, most on M4, and a sample of 400 of
+them all lie within 3 um of a register file macro. The macro placer spread the
+128 macros over the die with the 2 um halo of `syn/config.mk`. Variant B was synthesized
 (`make synth VARIANT=b`) but not laid out, for lack of time.
 
 `make equiv` proves the routed netlist in two steps. The global route netlist
 of the second layout of variant A (written from `5_1_grt.odb`, before detailed
 route, which changes no logic) was proved equal to the synthesized netlist,
 register by register with the 128 macros compared at their pins, with the
-settings of `make equiv-pnr` (35 min wall). The proof of the synthesized netlist against
-the RTL (`make equiv-rtl`) is given below.
+settings of `make equiv-pnr` (35 min wall). The synthesized netlist of variant
+A is proved equal to the RTL by `make equiv-rtl VARIANT=a`, with the 3,372
+output bits and 18,688 macro pins compared (50 min wall on 4 threads). The
+final routed netlist of variant A has not been proved, because detailed route
+did not finish.
 
 `make gls` runs the smoke test (seeds 1 and 2) on the synthesized netlist of
 each variant from unknown values, beside an RTL copy on the same inputs. Both
@@ -183,4 +189,4 @@ tests stay in the suite and are listed in `dv/known_issues.txt`.
 - Open review case S16 (design review table): with the LSU stalled and the SFU busy, the SFU and LSU quotas can hold all four collectors of a scheduler, and an ALU warp can then wait 18 to 24 cycles, over the 16-cycle bound. No test covers it yet.
 - Open review case S18: a warp released from a barrier after its load returned ranks as a wake candidate, so several such warps can delay a warp woken in the same cycle past the 4-cycle bound. No test covers it yet.
 - Timing: variant A meets 3.0 ns by only 0.6 ps in the layout estimate of synthesis, and the path report before buffering fails by 241.9 ps on the 48-bit issue counters behind the select loop.
-- Layout: the second whole layout of variant A had not finished detailed route at the end of the session (11,500 router violations after iteration 4, at the register file macros), so `make pnr-check` and `make equiv-pnr` on its final netlist have not been run. Variant B has not been laid out, and no unit-by-unit or reduced-size layout has been run. The release checks of the requirements are not met yet.
+- Layout: the second whole layout of variant A was stopped in detailed route (10,864 router violations after iteration 5, at the register file macros), so `make pnr-check` and `make equiv-pnr` on its final netlist have not been run. Variant B has not been laid out, and no unit-by-unit or reduced-size layout has been run. The release checks of the requirements are not met yet.
