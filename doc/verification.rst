@@ -212,6 +212,11 @@ Test                         Var.     Seeds  Covers
                                              nearly idle SFU, LSU always ready.
 ``tag_collector_loss``       B        1      S22. A load warp starving on tags while
                                              its scheduler's collectors are full.
+``park_full_drop``           A, B     1      Fetch responses arriving ahead of empty
+                                             buffers fill both park slots and are
+                                             dropped and refetched, with a taken
+                                             branch and an error response among
+                                             them (section 3.5).
 ``apb_regs``                 A, B     1      Register reset values, access errors,
                                              counter control and the fault queue.
 ===========================  =======  =====  ========================================
