@@ -334,3 +334,72 @@ test that covers it.
      - Both follow section 9.4 as revised for S19 and S20. The assertion
        sees the pipe request ports, the tag offer and the free collectors.
      - ``cap_alu_share``, ``cap_load_share``, ``bank_bound_alu``
+
+3. Cases That Held
+==================
+
+The reviews of the scheduling fixes (S16 to S23) and of the registered fetch
+request port, counter events and register file write port also worked the
+following cases through the rules and found no fault. The review of the
+registered ports found no case to add to the findings. The following table
+lists each case with the test that covers it, or says that it was checked by
+reading only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Case
+     - Covered by
+   * - Two top warps of variant B want the last free tag. The favoured
+       scheduler takes it, the other claims the reservation and is favoured
+       in the next cycle.
+     - ``tag_reserve_both``
+   * - A load that follows an RCP takes an SFU and an LSU place in one
+       collector, and the counts stay within 2, 2 and 3.
+     - ``quota_cap``, ``random_stress``
+   * - A follower held when the cap is reached waits behind its older
+       instruction without deadlock.
+     - ``quota_cap``, ``lsu_stall_follower``
+   * - ``CTRL.ISSUE_EN`` falls while the tag reservation holds. It is kept,
+       no warp takes a tag, and its warp is selected in the first enabled
+       cycle.
+     - ``issue_enable``
+   * - The reservation holder is halted by an older load's error, and the
+       reservation ends after that cycle. A holder cannot exit while its
+       head is a load.
+     - ``reserve_halt``
+   * - The cap cannot starve an SFU warp, because places free as the SFU
+       drains and the top warp's place reservation takes the next one.
+     - ``starvation_intermittent``, ``random_stress``
+   * - A barrier release in the cycle of the load write gives the release
+       class, and a load written after the release gives the wake class.
+     - ``release_wake`` (variant A), ``double_wake``
+   * - A warp demoted in the cycle its load is written is a wake candidate
+       in the next cycle.
+     - ``wake_vs_aged``, ``random_stress``
+   * - A fetch response arrives with both park slots taken, including an
+       error response. It is dropped, the request clears and the pair is
+       requested again.
+     - ``park_full_drop``, ``fetch_error``
+   * - A taken branch never meets a parked or outstanding fetch, because a
+       warp is requested ahead only past an entry without control effect.
+     - ``park_full_drop``, ``fetch_error``
+   * - A warp exits, halts or faults with a fetch response outstanding or
+       parked. The response is dropped or the slot discarded, and the
+       request clears.
+     - ``fetch_error``, ``divergent_fault`` (outstanding), reading only
+       (parked)
+   * - A reset falls in the cycle of a fetch response. Park slots and
+       requests clear and ``ic_req_valid`` is low in reset.
+     - ``reset_mid``, ``random_reset``
+   * - A bank write lands one cycle after its result is accepted. A
+       dependent reader is selected no earlier than the cycle after the
+       pending bit clears and reads the macro one cycle later, so it sees
+       the write. Accumulate chains write in order.
+     - ``forward_full_partial``, ``dep_pair``, ``accumulate_chain``, the
+       register file assertion on reads of a row written in the cycle before
+   * - A counter clear or freeze meets an event in the same cycle, and a
+       read follows an event in the next cycle. The 48-bit value stays
+       consistent.
+     - ``apb_regs``, the counter assertions

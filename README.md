@@ -97,9 +97,9 @@ unless stated). The targets are those of the requirements.
 | Figure (test)                                              | Target      | Variant A    | Variant B     |
 |------------------------------------------------------------|-------------|--------------|---------------|
 | Convolution, 8 warps resident (`perf_conv8`)               | 0.9 / 1.7   | 0.953 IPC    | 1.697 IPC (missed) |
-| Convolution, 16 warps (`perf_conv16`)                      | 0.9 / 1.7   | 0.955 IPC    | 1.804 IPC     |
-| Convolution, 32 warps (`perf_conv32`)                      | 0.9 / 1.7   | 0.949 IPC    | 1.770 IPC     |
-| ALU busy, 24 warps, 300-cycle loads (`random_loads`)       | 85 %        | 91.5 %       | 85.7 %        |
+| Convolution, 16 warps (`perf_conv16`)                      | 0.9 / 1.7   | 0.955 IPC    | 1.801 IPC     |
+| Convolution, 32 warps (`perf_conv32`)                      | 0.9 / 1.7   | 0.949 IPC    | 1.762 IPC     |
+| ALU busy, 24 warps, 300-cycle loads (`random_loads`, 2 seeds) | 85 %     | 91.0 to 91.5 % | 85.4 to 85.7 % |
 | Bank-conflict stall, random mix (`perf_random_mix`, 4 seeds) | 8 % maximum | 1.3 to 1.6 % | 0.6 to 1.4 %  |
 | Wake to eligible, slot free (wake-bound checker)           | 4 cycles    | checked      | checked       |
 
@@ -135,6 +135,11 @@ load tag table and, in variant A, 18 bits of the fetch unit's buffer-empty
 copy.
 
 ### Layout, equivalence and netlist simulation
+
+The runs of this section were made on the RTL before the registered fetch
+request port, counter events and register file write port of this release,
+synthesized at the balanced goal. They have not been repeated on the current
+RTL.
 
 Each variant is laid out whole (`make pnr`), from `syn/config.mk` and
 `syn/mws.sdc`, at 3.0 ns with the WC and BC corners. From clock tree synthesis
@@ -202,14 +207,15 @@ except three tests chosen by hand after the draws.
 
 ## Known issues
 
-Each line names the failing test or the missed target and its figure. The
-tests stay in the suite and are listed in `dv/known_issues.txt`.
+Each line names the failing test, the missed target or the open weakness. The
+failing tests stay in the suite and are listed in `dv/known_issues.txt`.
 
-- `release_wake`, variant B, seed 1: a warp released from a barrier with an empty instruction buffer becomes a candidate at the release, before its outstanding load returns, because the pool judges only a buffered head. It ranks with the release candidates and is not active 4 cycles after the load is written (review case S18, open in part).
-- Timing: variant A meets 3.0 ns by only 0.6 ps in the layout estimate of synthesis, and the path report before buffering fails by 241.9 ps on the 48-bit issue counters behind the select loop.
-- `perf_conv8`, variant B: 1.697 instructions per cycle against the 1.70 target (1.711 before the fetch request port was registered). A warp that was not asked for ahead of its last issue now reaches the port one cycle later, and the two schedulers meet on the single request per cycle.
-- The load tag reservation can pass from one starving load warp to the next while tags are free. With the earlier fetch timing this held two warps of `perf_conv` and `perf_conv32` (variant B, seed 1) dependency-ready for 17 cycles, one over the 16-cycle bound. Those tests pass now because the fetch timing moved, but the case itself is not fixed.
-- Open review case S16 (design review table): with the LSU stalled and the SFU busy, the SFU and LSU quotas can hold all four collectors of a scheduler, and an ALU warp can then wait 18 to 24 cycles, over the 16-cycle bound. No test covers it yet.
-- Open review case S18: a warp released from a barrier after its load returned ranks as a wake candidate, so several such warps can delay a warp woken in the same cycle past the 4-cycle bound. No test covers it yet.
-- Timing: `make synth` meets 3.0 ns with margin at the speed goal. At the balanced goal the path report before buffering fails by 411.0 ps in variant A and 220.4 ps in variant B, on the loads of the select loop's outcome in the scoreboard, lifecycle, instruction buffer, load tag and fetch units.
-- Layout: the second whole layout of variant A was stopped in detailed route (10,864 router violations after iteration 5, at the register file macros), so `make pnr-check` and `make equiv-pnr` on its final netlist have not been run. Variant B has not been laid out, and no unit-by-unit or reduced-size layout has been run. The release checks of the requirements are not met yet.
+- `release_wake`, variant B, seed 1 (review case S18, open in part): a warp released from a barrier with its load outstanding and an empty instruction buffer becomes a barrier-release candidate at the release, because the pool judges only a buffered head. When its load is written it is not a wake candidate, and it is not active 4 cycles later with a slot free. The fix needs the fetch unit or a per-warp long-latency flag from the scoreboard.
+- `perf_conv8`, variant B: 1.697 instructions per cycle against the 1.70 target (1.725 with the earlier combinational fetch port). Since the fetch request port is driven from registers, a warp that was not requested ahead of its last issue reaches the port one cycle later, and the two schedulers meet on the one request per cycle. Several fetch orders and park sizes were tried, and 1.697 is the best figure.
+- The 16-cycle issue bound holds in the collector-bound tests (`cap_alu_share`, `bank_bound_alu`, `quota_cap` in variant B) only through the rule of the Interface Specification (section 9.4) that counts a cycle without a free collector as saturated. Six ALU warps that share the one collector left by the cap, or eight warps whose sources sit in one bank, wait up to 23 cycles.
+- The place cap counts only pipes that refused a request in the previous cycle. The SFU shows ready in each cycle in which it accepts, so every fourth cycle the cap stops counting its places, and in `quota_cap` all four collectors of a scheduler hold SFU and LSU work in 94 cycles (A) and 373 cycles (B). No check fails.
+- The wait count stops at 31 (Interface Specification, section 9.3), and warps at 31 are ordered by age. While all load tags are in use a young load warp can therefore wait longer than any bound. Those cycles count as saturated, so no check fires.
+- `lsu_stall_follower` and `reserve_halt` reach their situations through cycle-exact races at one seed, and a small change of fetch or selection timing can move them off it again (their situation checks then fail).
+- The write bound of the result buffers (Interface Specification, section 13) is proved only at 8 entries. The proofs at the variants' sizes did not close, and the bound is checked there by assertion in simulation.
+- Timing: `make synth` meets 3.0 ns at its default speed goal. At the balanced goal the path report before buffering fails by 411.0 ps (A) and 220.4 ps (B), on the select loop's outcome loaded in the selection cycle by the scoreboard, lifecycle, instruction buffer, load tags and fetch units.
+- Layout: no layout has reached the end of the flow. The second whole layout of variant A was stopped in detailed route with 10,864 router violations at the register file macros, variant B has not been laid out, and no unit-by-unit layout has been run. The layout, equivalence and netlist simulation figures above were taken on the RTL before this release's fetch, counter and register file changes. The release checks of the requirements are therefore not met.
