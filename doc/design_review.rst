@@ -12,7 +12,9 @@ review of the revised plan added cases S1 to S5. The block as built departs
 from the plan in a few places, so a third review by a reviewer who had no part
 in the design read the requirements, the plan and the as-built documents and
 added cases S6 to S15. A review of those fixes added S16 to S18, and a review
-of their fixes added S19 to S23. Every fix below is part of the Malvasia-WS Interface Specification and the Malvasia-WS
+of their fixes added S19 to S23. A review of the registered fetch request
+port, counter events and register file write port found no fault. Every fix
+below is part of the Malvasia-WS Interface Specification and the Malvasia-WS
 Microarchitecture. The last column names the tests that cover each case.
 Every one of them is in the suite that ``make test`` runs, and they passed in
 the run recorded in the test plan, except where a row says the case is open.
