@@ -158,17 +158,27 @@ them all lie within 3 um of a register file macro. The macro placer spread the
 of the second layout of variant A (written from `5_1_grt.odb`, before detailed
 route, which changes no logic) was proved equal to the synthesized netlist,
 register by register with the 128 macros compared at their pins, with the
-settings of `make equiv-pnr` (35 min wall). The synthesized netlist of variant
-A is proved equal to the RTL by `make equiv-rtl VARIANT=a`, with the 3,372
-output bits and 18,688 macro pins compared (50 min wall on 4 threads). The
-final routed netlist of variant A has not been proved, because detailed route
-did not finish.
+settings of `make equiv-pnr` (35 min wall). The following table gives the
+proofs of the synthesized netlists against the RTL (`make equiv-rtl`), on 4
+threads. The wall times differ mostly by the load of the machine.
+
+| Proof (`make equiv-rtl`)            | Variant A  | Variant B  |
+|-------------------------------------|------------|------------|
+| Result                              | equivalent | equivalent |
+| Output bits compared                | 3,372      | 5,000      |
+| Macro pins compared                 | 18,688     | 18,688     |
+| CPU time, wall time                 | 954 s, 50 min | 939 s, 7 min |
+
+The final routed netlist of variant A has not been proved, because detailed
+route did not finish.
 
 `make gls` runs the smoke test (seeds 1 and 2) on the synthesized netlist of
 each variant from unknown values, beside an RTL copy on the same inputs. Both
 variants pass, with no output bit of the netlist differing from a known RTL bit
 (234 and 283 cycles compared, seed 1) and all 11 control outputs known when
-reset is released.
+reset is released. The global route netlist of variant A (322,261 cells with
+31,598 hold buffers) passes the same two runs, given to `make gls` as
+`SYN_NETLIST`.
 
 Coverage (`make coverage`, Verilator, both variants merged) reached 99.9 % of
 the RTL's lines (1342 of 1344) and 99.8 % of its branches (458 of 459), with
