@@ -141,7 +141,7 @@ request port, counter events and register file write port of this release,
 synthesized at the balanced goal. They have not been repeated on the current
 RTL.
 
-Each variant is laid out whole (`make pnr`), from `syn/config.mk` and
+`make pnr` lays out a variant whole, from `syn/config.mk` and
 `syn/mws.sdc`, at 3.0 ns with the WC and BC corners. From clock tree synthesis
 on, the port delays of the constraints count from a register's clock pin
 (`syn/port_reference.tcl`), because the system's registers at the ports sit on
@@ -151,7 +151,7 @@ ports against the ideal clock at the port. Its tree reaches the registers
 ends (the reset input reaches every flip-flop), and hold repair stopped at its
 buffer limit.
 
-The second layout of variant A did not finish within the session. Detailed
+The second layout of variant A did not finish. Detailed
 route was stopped during its sixth iteration, after 57 minutes, to leave the
 machine to the equivalence proofs. The following table gives the figures up to
 that point.
@@ -171,7 +171,7 @@ database of the run. After the second router iteration 10,012 of the
 violations were of the type Fixed Spacing, most on M4, and a sample of 400 of
 them all lie within 3 um of a register file macro. The macro placer spread the
 128 macros over the die with the 2 um halo of `syn/config.mk`. Variant B was synthesized
-(`make synth VARIANT=b`) but not laid out, for lack of time.
+(`make synth VARIANT=b`) but has not been laid out.
 
 `make equiv` proves the routed netlist in two steps. The global route netlist
 of the second layout of variant A (written from `5_1_grt.odb`, before detailed
