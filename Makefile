@@ -78,7 +78,8 @@ mutants: check-tools
 # Equivalence proofs of the surviving mutants listed in dv/mutants/equivalence.txt
 # (about ten minutes each, not run in CI)
 mutants-prove:
-	python3 dv/mutants/prove_equivalent.py --build $(BUILD)/equivalence $(IDS)
+	python3 dv/mutants/prove_equivalent.py --build $(BUILD)/equivalence --jobs $(MUTANTS_JOBS) \
+	  $(IDS)
 
 mutants-draw:
 	python3 dv/mutants/draw.py --table $(MUTANTS_TABLE) $(if $(COUNT),--count $(COUNT)) \
