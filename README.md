@@ -132,13 +132,16 @@ the RTL's lines (1342 of 1344) and 99.8 % of its branches (458 of 459), with
 two exclusions whose reasons are in `dv/coverage/exclusions.txt`, and every
 cover point of the test plan. The collector proof (`make formal`) passes in
 full by PDR, with a bounded check to depth 24 and its covers. Of the 30
-mutants of `make mutants`, 24 are killed by their tests, four survivors are
-proved equivalent with eqy (`make mutants-prove`) and two are waived with
-their reasons in `dv/mutants/waivers.txt`. The scripts behind `make test`,
-`make coverage` and `make mutants` were later rewritten and run again, and
-they gave the same test results, coverage figures and mutant outcomes. The
-draw script reproduces the committed mutant rows from the committed seed,
-except three tests chosen by hand after the draws.
+mutant rows of `make mutants` (15 in control logic, 15 in data), 23 are
+killed by their tests, five survivors are proved equivalent with eqy
+(`make mutants-prove`) and two are waived with their reasons in
+`dv/mutants/waivers.txt`. Rows m011 and m024 left the table because the
+fetch and register file timing changes removed their lines, and m034 and
+m035 were drawn after them. The scripts behind `make test`, `make coverage`
+and `make mutants` were rewritten earlier and run again, and they gave the
+test results, coverage figures and mutant outcomes of the scripts they
+replaced. The draw script reproduces the committed mutant rows from the
+committed seed, except three tests chosen by hand after the draws.
 
 
 ## Known issues
@@ -153,5 +156,5 @@ tests stay in the suite and are listed in `dv/known_issues.txt`.
 - Open review case S16 (design review table): with the LSU stalled and the SFU busy, the SFU and LSU quotas can hold all four collectors of a scheduler, and an ALU warp can then wait 18 to 24 cycles, over the 16-cycle bound. No test covers it yet.
 - Open review case S18: a warp released from a barrier after its load returned ranks as a wake candidate, so several such warps can delay a warp woken in the same cycle past the 4-cycle bound. No test covers it yet.
 - Timing: the path report of `make synth` before buffering fails by 411.0 ps in variant A and 220.4 ps in variant B, on the loads of the select loop's outcome in the scoreboard, lifecycle, instruction buffer, load tags and fetch units. The layout estimate meets 3.0 ns by 4.7 ps and 2.0 ps.
-- Coverage and mutants have not been run again since the fetch, counter and register file changes. Mutant rows m011 (fetch) and m024 (register file) name lines that these changes removed.
+- Coverage has not been run again since the fetch, counter and register file changes.
 - Layout (`make pnr`), equivalence checking of the netlists, netlist simulation and the reduced-size or unit-by-unit layout that a design of this size needs have not been run, so the release checks of the requirements are not met yet.
