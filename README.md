@@ -206,13 +206,16 @@ cover point of the test plan. The proofs of `make formal` pass in full with
 their covers: the collectors by PDR (and a bounded check to depth 24), the
 write arbiter at 8 entries by PDR, and the load tag table (32 tags), the result
 buffers (both variants' sizes) and the fault queue (8 records) by k-induction.
-Of the 30 mutants of `make mutants`, 24 are killed by their tests, four survivors are
-proved equivalent with eqy (`make mutants-prove`) and two are waived with
-their reasons in `dv/mutants/waivers.txt`. The scripts behind `make test`,
-`make coverage` and `make mutants` were later rewritten and run again, and
-they gave the same test results, coverage figures and mutant outcomes. The
-draw script reproduces the committed mutant rows from the committed seed,
-except three tests chosen by hand after the draws.
+Of the 30 mutant rows of `make mutants` (15 in control logic, 15 in data), 23 are
+killed by their tests, five survivors are proved equivalent with eqy
+(`make mutants-prove`) and two are waived with their reasons in
+`dv/mutants/waivers.txt`. Rows m011 and m024 left the table because the
+fetch and register file timing changes removed their lines, and m034 and
+m035 were drawn after them. The scripts behind `make test`, `make coverage`
+and `make mutants` were rewritten earlier and run again, and they gave the
+test results, coverage figures and mutant outcomes of the scripts they
+replaced. The draw script reproduces the committed mutant rows from the
+committed seed, except three tests chosen by hand after the draws.
 
 
 ## Known issues
