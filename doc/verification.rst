@@ -550,6 +550,54 @@ same status for every mutant row. The draw script reproduces the committed
 mutant rows from the committed seed, except the tests of m015, m031 and m032,
 which were chosen by hand after their draws.
 
+8.1 Mutants
+-----------
+
+The mutant table holds 30 one-line faults, 15 in control logic and 15 in
+data, drawn with shuf from the committed seed by ``make mutants-draw``. Each
+row is applied to a scratch copy of the RTL and run against the test it names
+by ``make mutants``, which runs four rows at a time and took 4 min 51 s for
+the whole table. Rows m011 (fetch request address) and m024 (register file
+write mask) left the table because the registered fetch request and bank
+write ports removed their lines, and m034 and m035 were then drawn in append
+mode. Rows m016, m021 and m022 had left earlier for the same reason.
+
+Of the 30 rows, 23 are killed by their tests, five survivors are proved
+equivalent with eqy by ``make mutants-prove`` and two are waived. The
+following table lists the survivors and how each is answered.
+
+=====  ===========  =======  ====================================================
+Row    Unit         Class    Answer
+=====  ===========  =======  ====================================================
+m009   front        control  Proved equivalent at the decoder, where the
+                             constant it replaces is also zero.
+m017   lifecycle    data     Proved equivalent with the launch slot, start warp
+                             and fault record masked as their readers use
+                             them, variants A and B.
+m027   scoreboard   data     Proved equivalent with the chain tag masked by its
+                             flag, variants A and B.
+m029   writeback    data     Proved equivalent with the free ALU tag masked by
+                             its flag, variants A and B.
+m035   issue        data     Proved equivalent at the scheduler, with one and
+                             with two schedulers. The one-hot default is
+                             replaced whenever a collector is free, and it is
+                             read only on an issue to a free collector.
+m023   rf           control  Waived. Extra macro reads fall in cycles whose read
+                             data no collector takes.
+m032   lifecycle    data     Waived. The reset value of the completion workgroup
+                             is seen only while its valid is low.
+=====  ===========  =======  ====================================================
+
+The full reasons of the two waivers and the list of proofs are kept beside
+the mutant table. The two proofs of m035 took 15 min together with
+``make mutants-prove IDS=m035``. The proofs of m009, m017, m027 and m029 were run when those
+rows first survived. Their units have not changed since, and the package
+they read gained only a collector quota constant that they do not use.
+
+9. Formal Proofs
+================
+
+
 
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal``, one sby call per
 task, and fails unless every task's status file reads PASS. A failed, undecided
@@ -689,50 +737,3 @@ Proof task             Fault                                             Outcome
 ``fq`` prove           A pop of an empty queue moves the read pointer.   Fails at step 2, count and
                                                                          ``head_valid`` differ.
 =====================  ================================================  ==============================
-=======
-8.1 Mutants
------------
-
-The mutant table holds 30 one-line faults, 15 in control logic and 15 in
-data, drawn with shuf from the committed seed by ``make mutants-draw``. Each
-row is applied to a scratch copy of the RTL and run against the test it names
-by ``make mutants``, which runs four rows at a time and took 4 min 51 s for
-the whole table. Rows m011 (fetch request address) and m024 (register file
-write mask) left the table because the registered fetch request and bank
-write ports removed their lines, and m034 and m035 were then drawn in append
-mode. Rows m016, m021 and m022 had left earlier for the same reason.
-
-Of the 30 rows, 23 are killed by their tests, five survivors are proved
-equivalent with eqy by ``make mutants-prove`` and two are waived. The
-following table lists the survivors and how each is answered.
-
-=====  ===========  =======  ====================================================
-Row    Unit         Class    Answer
-=====  ===========  =======  ====================================================
-m009   front        control  Proved equivalent at the decoder, where the
-                             constant it replaces is also zero.
-m017   lifecycle    data     Proved equivalent with the launch slot, start warp
-                             and fault record masked as their readers use
-                             them, variants A and B.
-m027   scoreboard   data     Proved equivalent with the chain tag masked by its
-                             flag, variants A and B.
-m029   writeback    data     Proved equivalent with the free ALU tag masked by
-                             its flag, variants A and B.
-m035   issue        data     Proved equivalent at the scheduler, with one and
-                             with two schedulers. The one-hot default is
-                             replaced whenever a collector is free, and it is
-                             read only on an issue to a free collector.
-m023   rf           control  Waived. Extra macro reads fall in cycles whose read
-                             data no collector takes.
-m032   lifecycle    data     Waived. The reset value of the completion workgroup
-                             is seen only while its valid is low.
-=====  ===========  =======  ====================================================
-
-The full reasons of the two waivers and the list of proofs are kept beside
-the mutant table. The two proofs of m035 took 15 min together with
-``make mutants-prove IDS=m035``. The proofs of m009, m017, m027 and m029 were run when those
-rows first survived. Their units have not changed since, and the package
-they read gained only a collector quota constant that they do not use.
-
-9. Formal Proofs
-=========
