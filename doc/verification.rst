@@ -509,13 +509,14 @@ gives the performance figures.
 =========================  ===========  ================  ================
 Test                       Target       Variant A         Variant B
 =========================  ===========  ================  ================
-``perf_conv``              0.9 / 1.7    0.968             1.836
-``perf_conv8``             0.9 / 1.7    0.953             1.725
-``perf_conv16``            0.9 / 1.7    0.955             1.807
-``perf_conv32``            0.9 / 1.7    0.965             1.785
-``perf_random_mix``        8 % maximum  1.3 to 1.5 %      0.6 to 1.4 %
+``perf_conv``              0.9 / 1.7    0.963             1.822
+``perf_conv8``             0.9 / 1.7    0.953             1.697 (missed)
+``perf_conv16``            0.9 / 1.7    0.955             1.801
+``perf_conv32``            0.9 / 1.7    0.949             1.762
+``perf_random_mix``        8 % maximum  1.3 to 1.6 %      0.6 to 1.4 %
                                         (seeds 1 to 4)    (seeds 1 to 4)
-``random_loads``           85 %         91.5 %            85.8 %
+``random_loads``           85 %         91.0 to 91.5 %    85.4 to 85.7 %
+                                        (seeds 1, 2)      (seeds 1, 2)
 =========================  ===========  ================  ================
 
 The following table gives the bound figures of the stress tests, from the
