@@ -522,7 +522,9 @@ Test                       Target       Variant A         Variant B
 The following table gives the bound figures of the stress tests, from the
 ``POOL`` lines of ``make test ONLY='quota_cap|release_wake|random_stress'``.
 The ALU wait is the longest dependency-ready wait of an ALU or compare head in
-a window with no pipe saturated, against the bound of 16 cycles.
+a window with no pipe saturated, against the bound of 16 cycles. These
+figures were taken before the registered fetch request port was merged. The
+tests pass on the merged design, but their figures have not been read again.
 
 ===================  ===============================  ============  ============
 Test                 Figure                           Variant A     Variant B
