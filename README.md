@@ -104,15 +104,18 @@ unless stated). The targets are those of the requirements.
 | Wake to eligible, slot free (wake-bound checker)           | 4 cycles    | checked      | checked       |
 
 Synthesis at the ASAP7 slow corner (`make synth`) gives the following figures.
+Variant A was synthesized from the tree of this release. The variant B figures
+were taken before the scheduling changes were merged and have not been taken
+again.
 
 | Figure (`make synth`, slow corner, 3.0 ns)       | Variant A        | Variant B        |
 |--------------------------------------------------|------------------|------------------|
-| Cells, macros included                           | 299,325          | 445,117          |
-| Flip-flops                                       | 45,374           | 60,517           |
-| Area, of which 128 register file macros          | 75,792 um2, 35,224 um2 | 95,473 um2, 35,224 um2 |
-| Period by the layout estimate of synthesis       | 1,463 ps         | 1,350 ps         |
-| Worst slack, path report before buffering        | +647.2 ps        | +710.4 ps        |
-| Worst register-to-register slack, same report    | +962.8 ps        | +1,145.2 ps      |
+| Cells, macros included                           | 301,704          | 445,117          |
+| Flip-flops                                       | 45,376           | 60,517           |
+| Area, of which 128 register file macros          | 76,001 um2, 35,224 um2 | 95,473 um2, 35,224 um2 |
+| Period by the layout estimate of synthesis       | 1,454 ps         | 1,350 ps         |
+| Worst slack, path report before buffering        | +697.4 ps        | +710.4 ps        |
+| Worst register-to-register slack, same report    | +1,098.0 ps      | +1,145.2 ps      |
 
 Synthesis builds for speed by default, at a period of its own, and the layout
 estimate (wires, clock tree, buffers at the ports) puts that period at about
