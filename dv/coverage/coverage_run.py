@@ -20,8 +20,11 @@ from testbench import VARIANT_INDEX, is_known, read_known, read_list, run, top_r
 
 # Lint findings are left to the lint target, so warnings do not stop the build.
 # The unique initial values only take effect with +verilator+rand+reset+2 at run
-# time, which the random start state tests ask for.
+# time, which the random start state tests ask for. Loops are unrolled only up
+# to 4 passes, because the pool checker's nested loops over the warps otherwise
+# grow into one function that the C++ compiler takes most of an hour over.
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
+             "--unroll-count", "4",
              "--coverage-line", "--coverage-user", "--x-initial", "unique",
              "--timescale", "1ns/1ps", "--top-module", "tb",
              "-f", "rtl/mws_macro_model.f", "-f", "rtl/mws_rtl.f", "rtl/top/mws_top_a.sv",
