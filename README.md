@@ -85,6 +85,10 @@ The test command is `.ci/run`, which runs the following make targets.
 | `equiv`     | Equivalence of the routed netlist to the RTL, through the synthesized netlist |
 | `gls`       | Netlist simulation of the smoke test from unknown values, beside an RTL copy  |
 
+On 8 cores, with other jobs sharing the machine, lint, elab, test and formal
+of `.ci/run` took 14 minutes, the coverage build and runs 12 minutes and
+`make mutants` 2.5 minutes, about half an hour in all.
+
 `make test ONLY='regex' VARIANT=a` runs a subset. The tool commands and
 versions behind these targets are in `tools/`, described in
 `tools/README.rst`.
@@ -203,7 +207,7 @@ reset is released. The global route netlist of variant A (322,261 cells with
 `SYN_NETLIST`.
 
 Coverage (`make coverage`, Verilator, both variants merged) reached 99.9 % of
-the RTL's lines (1342 of 1344) and 99.8 % of its branches (458 of 459), with
+the RTL's lines (1426 of 1428) and 99.8 % of its branches (484 of 485), with
 two exclusions whose reasons are in `dv/coverage/exclusions.txt`, and every
 cover point of the test plan. The proofs of `make formal` pass in full with
 their covers: the collectors by PDR (and a bounded check to depth 24), the
