@@ -240,7 +240,9 @@ module mws_issue_sched
   logic [LOCAL_WARPS-1:0] lack_tag;
   logic [LOCAL_WARPS-1:0] short_res;
   logic [LOCAL_WARPS-1:0] tag_out;
-  logic [LOCAL_WARPS-1:0] held_out;
+  logic [LOCAL_WARPS-1:0] coll_out;
+  logic [LOCAL_WARPS-1:0] sfu_out;
+  logic [LOCAL_WARPS-1:0] lsu_out;
   logic [LOCAL_WARPS-1:0] reserved_out;
 
   always_comb begin
@@ -261,11 +263,12 @@ module mws_issue_sched
       lack_tag[i] = needs_tag[i] && !tag_avail;
       short_res[i] = lack_coll[i] || lack_sfu[i] || lack_lsu[i] || lack_tag[i];
 
+      // Resources reserved for another warp
       tag_out[i] = needs_tag[i] && tag_held && !tag_holder[i];
-      held_out[i] = !reserve_warp_q[i] && ((reserve_q.coll && coll_bound[i]) ||
-                                           (reserve_q.sfu && wants_sfu[i]) ||
-                                           (reserve_q.lsu && wants_lsu[i]));
-      reserved_out[i] = tag_out[i] || held_out[i];
+      coll_out[i] = coll_bound[i] && reserve_q.coll && !reserve_warp_q[i];
+      sfu_out[i] = wants_sfu[i] && reserve_q.sfu && !reserve_warp_q[i];
+      lsu_out[i] = wants_lsu[i] && reserve_q.lsu && !reserve_warp_q[i];
+      reserved_out[i] = tag_out[i] || coll_out[i] || sfu_out[i] || lsu_out[i];
     end
   end
 
@@ -419,9 +422,9 @@ module mws_issue_sched
   // Missing resources, counting those reserved for another warp
   always_comb begin
     for (int i = 0; i < LOCAL_WARPS; i++) begin
-      miss_coll[i] = lack_coll[i] || (coll_bound[i] && reserve_q.coll && !reserve_warp_q[i]);
-      miss_sfu[i]  = lack_sfu[i] || (wants_sfu[i] && reserve_q.sfu && !reserve_warp_q[i]);
-      miss_lsu[i]  = lack_lsu[i] || (wants_lsu[i] && reserve_q.lsu && !reserve_warp_q[i]);
+      miss_coll[i] = lack_coll[i] || coll_out[i];
+      miss_sfu[i]  = lack_sfu[i] || sfu_out[i];
+      miss_lsu[i]  = lack_lsu[i] || lsu_out[i];
       miss_tag[i]  = lack_tag[i] || tag_out[i];
     end
   end
