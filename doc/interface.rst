@@ -837,7 +837,8 @@ load or SFU result made it a candidate. Every other candidate is a
 barrier-release or launch candidate. A warp released from a barrier is
 therefore a barrier-release candidate even when its head waited on a load
 during the barrier wait, and also when its release and the write of that load
-fall in the same cycle. A candidate keeps its class until it is promoted.
+fall in the same cycle. A candidate keeps its class until it is promoted,
+apart from the restart of a candidate without a head described below.
 
 A pending warp can be without a head to judge, when its instruction buffer has
 been empty since it waited at a barrier, or since it was demoted in the cycle
@@ -848,8 +849,15 @@ written since it lost its head or since the release. While it waits at the
 barrier or after it, or after such a demotion, with such a result outstanding,
 it is fetched in the group of the active warps (section 3.5). When a result is
 written before its head arrives, the warp becomes a wake candidate as above,
-even when other results are still outstanding. When its head arrives first,
-while a result is still outstanding, and waits on none of them, the warp
+even when other results are still outstanding. Each further load or SFU
+result of the warp written before its head arrives starts it again as a wake
+candidate: in the next cycle it is in its first cycle as a candidate, so it
+ranks as a wake candidate in its first 4 cycles, behind those of that class
+that have waited longer. Whichever result its head reads, the warp is
+therefore a wake candidate in its first cycle in the cycle after that write.
+A warp restarts at most as often as it has results outstanding, because it
+issues nothing while pending. When its head arrives first, while a result is
+still outstanding, and waits on none of them, the warp
 becomes a barrier-release candidate in that cycle. From then on its head is
 judged as for any other warp.
 
@@ -1008,7 +1016,10 @@ The following bounds hold and are checked by assertions:
   candidates ranked ahead of it and at most one candidate ranks ahead. In
   those cycles only wake candidates that became candidates up to 3 cycles
   earlier, and older wake candidates that became candidates in the same
-  cycle, rank ahead of it (section 9.1).
+  cycle, rank ahead of it (section 9.1). For a warp without a head, the
+  write that its head reads counts as ending the wait, also when an earlier
+  write already made it a candidate, because each such write restarts it
+  (section 9.1).
 
 The first two bounds hold when ``CTRL.ISSUE_EN`` stays 1 and neither the pipe
 of the head instruction nor, for an instruction bound for a collector, the

@@ -54,7 +54,8 @@ module mws_pool_checker
   // its first cycle as a candidate. For a warp without a head since a barrier
   // that means a load or SFU write of it was outstanding and none had landed
   // since the release, and a head fetched in the first cycle that waits on
-  // none of them makes a release instead.
+  // none of them makes a release instead. Each later write of a candidate
+  // still without a head starts it again as a wake candidate.
   time_t [NUM_WARPS-1:0] waited;
   logic  [NUM_WARPS-1:0] woken_q;
   logic  [NUM_WARPS-1:0] woken;
@@ -64,9 +65,12 @@ module mws_pool_checker
   logic  [NUM_WARPS-1:0] head_valid_prev;
   logic  [NUM_WARPS-1:0] unfetched;
   logic  [NUM_WARPS-1:0] fetched_free;
+  logic  [NUM_WARPS-1:0] restarted;
 
   assign long_waits   = (head_valid & long_wait) | (~head_valid & long_outstanding & unfetched);
   assign fetched_free = head_valid & ~head_valid_prev & long_outstanding & unfetched;
+  // A candidate without a head starts again as a wake candidate on each write
+  assign restarted    = candidate & ~head_valid & long_written;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -78,10 +82,10 @@ module mws_pool_checker
       unfetched       <= '0;
     end else begin
       for (int unsigned w = 0; w < NUM_WARPS; w++) begin
-        if (candidate[w] && !promote[w] && waited[w] != '1) waited[w] <= waited[w] + 1'b1;
-        else if (!candidate[w] || promote[w]) waited[w] <= '0;
+        if (!candidate[w] || promote[w] || restarted[w]) waited[w] <= '0;
+        else if (waited[w] != '1) waited[w] <= waited[w] + 1'b1;
       end
-      woken_q <= woken;
+      woken_q <= woken | restarted;
       staying_q <= candidate & ~promote;
       long_only_q <= long_waits & ~barrier & running & ~halted;
       head_valid_prev <= head_valid;

@@ -108,6 +108,8 @@ module mws_pool_sched
   logic [NUM_WARPS-1:0] long_held;
   logic [NUM_WARPS-1:0] fetch_release;
   logic [NUM_WARPS-1:0] wake;
+  logic [NUM_WARPS-1:0] restart;
+  logic [NUM_WARPS-1:0] staying;
   logic [NUM_WARPS-1:0] leaving;
   logic [NUM_WARPS-1:0] launch_onehot;
 
@@ -127,13 +129,21 @@ module mws_pool_sched
   assign candidate     = OWNED & running & ~halted & ~barrier & ~active_q & ~long_held;
   assign launch_onehot = launch_start ? (NUM_WARPS'(1) << launch_warp) & OWNED : '0;
 
+  // A candidate whose head has not arrived cannot tell which write its head
+  // needs, so each load or SFU write of it starts it again as a wake
+  // candidate in its first cycle. Only candidates that stay candidates
+  // without such a restart carry their time waited into the next cycle.
+  assign restart       = candidate & ~head_valid & long_written;
+  assign staying       = candidate & ~restart;
+
   // ---------------------------------------------------------------------------
   // Candidate order
   // ---------------------------------------------------------------------------
   // One bit per pair of owned warps records which became a candidate first.
-  // A warp that is not a candidate is put behind every candidate, and two
-  // warps that enter in the same cycle are put in launch order, so among
-  // candidates the bit orders by time waited, then by launch age.
+  // A warp that is not a candidate, or is restarted, is put behind every
+  // staying candidate, and two warps that enter in the same cycle are put in
+  // launch order, so among candidates the bit orders by time waited, then by
+  // launch age.
   for (genvar a = 0; a < NUM_WARPS; a++) begin : g_order_row
     for (genvar b = 0; b < NUM_WARPS; b++) begin : g_order_col
       if (a < b && OWNED[a] && OWNED[b]) begin : g_pair
@@ -142,9 +152,9 @@ module mws_pool_sched
         always_ff @(posedge clk) begin
           if (!rst_n) begin
             first_q <= 1'b0;
-          end else if (candidate[a] != candidate[b]) begin
-            first_q <= candidate[a];
-          end else if (!candidate[a]) begin
+          end else if (staying[a] != staying[b]) begin
+            first_q <= staying[a];
+          end else if (!staying[a]) begin
             first_q <= launch_onehot[b] || (!launch_onehot[a] && older[a][b]);
           end
         end
@@ -234,13 +244,13 @@ module mws_pool_sched
 
       // A candidate keeps its class. For any other warp the bit tells whether
       // a long-latency write, not a barrier release, would make it a candidate.
-      wake_q <= (candidate & ~promote & wake) |
+      wake_q <= (candidate & ~promote & (wake | restart)) |
           (~candidate & OWNED & long_held & ~barrier & ~launch_onehot);
       head_valid_q <= head_valid;
       unfetched_q <= OWNED & ~launch_onehot & ((demote & long_blocked) |
           (~head_valid & ~active_q & (barrier | (unfetched_q & ~long_written))));
       for (int unsigned w = 0; w < NUM_WARPS; w++) begin
-        if (!candidate[w] || promote[w] || launch_onehot[w]) wait_q[w] <= '0;
+        if (!staying[w] || promote[w] || launch_onehot[w]) wait_q[w] <= '0;
         else if (!wait_q[w][WAIT_W-1]) wait_q[w] <= wait_q[w] + 1'b1;
       end
     end

@@ -210,8 +210,12 @@ module tb_mws_pool
     for (int unsigned w = 0; w < NUM_WARPS; w++) begin
       bit launched;
       launched = (launch_warp == w);
-      if (exp_candidate[w] && !exp_promote[w] && !launched) ref_waited[w]++;
+      bit restarted;
+      // A candidate without a head starts again as a wake candidate on a write
+      restarted = exp_candidate[w] && !head[w] && long_landed[w];
+      if (exp_candidate[w] && !exp_promote[w] && !launched && !restarted) ref_waited[w]++;
       else ref_waited[w] = 0;
+      if (restarted) ref_wake[w] = 1'b1;
       ref_stayed[w]    = exp_candidate[w] && !exp_promote[w] && !launched;
       ref_long_only[w] = held_long(w) && !in_barrier[w] && !launched;
       ref_head_prev[w] = head[w];
@@ -251,10 +255,12 @@ module tb_mws_pool
   endtask
 
   // A landing stands for one of several outstanding long writes, so the
-  // outstanding flag may stay set after it
+  // outstanding flag may stay set after it. Pending warps without a head see
+  // landings more often, so that candidates are restarted by them.
   task automatic choose_landings();
     for (int unsigned w = 0; w < NUM_WARPS; w++) begin
-      long_landed[w] = (long_pending[w] || long_other[w]) && chance_in(knob_wake / 2);
+      long_landed[w] = (long_pending[w] || long_other[w]) &&
+          chance_in((!ref_active[w] && !head[w]) ? 2 * knob_wake : knob_wake / 2);
     end
   endtask
 
@@ -365,6 +371,7 @@ module tb_mws_pool
   int n_held_headless;
   int n_fetch_release;
   int n_landing_release;
+  int n_restart;
 
   task automatic mismatch(int cycle, string what);
     n_errors++;
@@ -387,6 +394,7 @@ module tb_mws_pool
       if (ref_unfetched[w] && !head[w] && !in_barrier[w] && long_landed[w] &&
           (long_pending[w] || long_other[w]))
         n_landing_release++;
+      if (exp_candidate[w] && !head[w] && long_landed[w]) n_restart++;
       if (exp_promote[w]) begin
         n_class[priority_class(w)]++;
         if (ref_long_seen[w] && !ref_wake[w]) n_release_after_long++;
@@ -431,6 +439,7 @@ module tb_mws_pool
     n_held_headless  = 0;
     n_fetch_release  = 0;
     n_landing_release = 0;
+    n_restart        = 0;
     n_errors         = 0;
     next_order       = 0;
     launch_warp      = NO_WARP;
@@ -474,7 +483,7 @@ module tb_mws_pool
     if (n_pair == 0 || n_direct == 0 || n_queued_launch == 0) n_missing++;
     if (n_demote_long == 0 || n_demote_barrier == 0 || n_demote_exit == 0) n_missing++;
     if (n_release_after_long == 0 || n_held_headless == 0 || n_fetch_release == 0) n_missing++;
-    if (n_landing_release == 0) n_missing++;
+    if (n_landing_release == 0 || n_restart == 0) n_missing++;
 
     $display("promotions fresh wake %0d aged %0d wake %0d other %0d, pairs %0d", n_class[0],
              n_class[1], n_class[2], n_class[3], n_pair);
@@ -488,6 +497,7 @@ module tb_mws_pool
              n_held_headless, n_fetch_release);
     $display("holds ended by a long write landing with others outstanding %0d",
              n_landing_release);
+    $display("candidates without a head restarted by a long write %0d", n_restart);
     if (n_missing != 0) begin
       $display("%0d coverage goals not reached", n_missing);
       n_errors++;
