@@ -736,14 +736,19 @@ write mask) left the table because the registered fetch request and bank
 write ports removed their lines, and m034 and m035 were then drawn in append
 mode. Rows m016, m021 and m022 had left earlier for the same reason.
 
-A row is applied to the line that holds its old text nearest to its recorded
-line, so that lines added above it do not lose it. The scheduling changes of
-review cases S18, S24 and S25 added 19 lines above the line of m033 (the
-self-pair of the candidate order in the pool scheduler), which left another
-line with the same text nearer to its recorded line 139. The row then faulted
-the foreign pairs, which no scheduler reads, and survived. Its recorded line
-was moved to 158, the same source line, and it is killed again by the pool unit
-testbench. This is the only field of the table changed after its draw.
+A row is applied only at its recorded line, and only when that line holds the
+row's old text. When the text stands on other lines instead, ``make mutants``
+gives the row the status ``line-moved``, prints those lines and fails, so that
+a row never lands on another statement with the same text; when the text is
+gone, the row leaves the table (``line-gone``). An earlier runner took the
+copy of the text nearest the recorded line. After the scheduling changes of
+review cases S18, S24 and S25 it applied row m033 (the self-pair of the
+candidate order in the pool scheduler) to the foreign-pair line with the same
+text, which no scheduler reads, and the row survived. The line fields of
+m001, m002, m003, m012, m013, m014, m023, m028, m029, m030 and m033 were set
+to the lines on which their text now stands, each the only line of its file
+with that text. The line field is the only field of the table changed after
+its draw.
 
 Of the 30 rows, 23 are killed by their tests, five survivors are proved
 equivalent with eqy by ``make mutants-prove`` and two are waived. The

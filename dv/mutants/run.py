@@ -20,7 +20,7 @@ from testbench import unit_bench, unit_summary, VARIANT_INDEX  # noqa: E402
 
 MAX_WAIVED = 2
 LEAVING = ("no-build", "line-gone")
-NO_VERDICT = ("timeout", "error", "baseline-fail")
+NO_VERDICT = ("timeout", "error", "baseline-fail", "line-moved")
 
 
 # -----------------------------------------------------------------------------
@@ -93,11 +93,31 @@ def make_copy(root, folder):
 
 
 def find_line(lines, row):
-    """Index of the row's old text: its recorded line, else the nearest line
-    that holds exactly that text (edits above it move it), else None."""
+    """Index of the row's old text at its recorded line, else None. The text
+    is never looked for elsewhere, because a line with the same text may be
+    another statement."""
     index = int(row["line"]) - 1
-    hits = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
-    return min(hits, key=lambda i: (i != index, abs(i - index)), default=None)
+    if 0 <= index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    return None
+
+
+def placement(root, row):
+    """None when the row applies, else line-moved (its text stands on other
+    lines, so the row's line must be set again) or line-gone."""
+    path = os.path.join(root, row["file"])
+    if not os.path.exists(path):
+        return "line-gone"
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    if find_line(lines, row) is not None:
+        return None
+    moved = [i + 1 for i, line in enumerate(lines) if line.strip() == row["old"]]
+    if moved:
+        print(f"{row['id']}: text not on line {row['line']} of {row['file']}, "
+              f"found on line {', '.join(map(str, moved))}")
+        return "line-moved"
+    return "line-gone"
 
 
 def apply(row, source, target):
@@ -180,8 +200,8 @@ def main():
 
     # Lines gone from the RTL, then unmutated runs, so that a test failing on its
     # own is not counted as a kill
-    statuses = {r["id"]: "line-gone" for r in rows
-                if not apply(r, os.path.join(root, r["file"]), os.devnull)}
+    placed = {r["id"]: placement(root, r) for r in rows}
+    statuses = {i: p for i, p in placed.items() if p}
     live = [r for r in rows if r["id"] not in statuses]
     if not args.no_baseline and live:
         needed = sorted({tests[r["id"]] for r in live})

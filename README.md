@@ -393,8 +393,8 @@ data of one `make coverage` run the old and the new report wrote the same
 summary, line for line. The old and the new draw of `make mutants-draw`, run
 on copies of the RTL of each of the three draws, both give the committed rows
 from the committed seed, except the tests of m015, m031 and m032, which were
-chosen by hand after their draws, and the line of m033, which was moved with
-its source line (see the test plan, section 8.1).
+chosen by hand after their draws, and the line fields of eleven rows, set to
+the lines their text moved to (see the test plan, section 8.1).
 
 
 ## Known issues
