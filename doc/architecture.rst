@@ -520,4 +520,5 @@ buffering. Synthesized at the balanced goal, which gives spare time back for
 area, the report before buffering still fails on the loads of the select
 loop's outcome in the selection cycle: the scoreboard, the lifecycle fault
 records, the instruction buffer shift, the load tag table and the fetch
-unit's buffer-empty copy. The README gives the figures.
+unit's buffer-empty copy. The Malvasia-WS Synthesis and Layout Report,
+section 2.5, gives the figures.
