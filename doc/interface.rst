@@ -55,16 +55,19 @@ The block has one clock, ``clk``, and all ports are synchronous to its rising
 edge. The reference flow runs it at 333 MHz. There is one reset, ``rst_n``,
 which is synchronous and active low.
 
-A cycle in which ``rst_n`` is low is a reset cycle. During reset all
-valid and ready outputs of the block are low, so no port transfers anything,
-and the block ignores ``ic_rsp_valid`` and ``alu_rsp_valid``. One reset cycle
-is enough. At the clock edge that ends it the block clears all control state:
-warp slots, pools, instruction buffers, scoreboard, collectors, dispatch
-registers, result buffers, load tags, barrier table, held fault records, the
-fault queue, counters and the APB registers, which take the reset values of
-section 11. Register file contents are not cleared. Predicate registers are
-cleared at each launch instead (section 7.1), and a program must not read a
-vector register it has not written.
+A cycle in which ``rst_n`` is low is a reset cycle. During reset all valid and
+ready outputs of the block are low, so no port transfers anything, and the
+block ignores ``ic_rsp_valid`` and ``alu_rsp_valid``. ``apb_pready``,
+``apb_pslverr`` and ``apb_prdata`` are low as well. ``irq`` is a register and
+keeps its old value through the first reset cycle. It is cleared at the clock
+edge that ends that cycle. One reset cycle is enough. At the clock edge that
+ends it the block clears all control state: warp slots, pools, instruction
+buffers, scoreboard, collectors, dispatch registers, result buffers, load tags,
+barrier table, held fault records, the fault queue, counters and the APB
+registers, which take the reset values of section 11. Register file contents
+are not cleared. Predicate registers are cleared at each launch instead
+(section 7.1), and a program must not read a vector register it has not
+written.
 
 A reset in the middle of traffic discards everything in flight. No completion
 is reported for workgroups that were running, and faults not yet popped are
@@ -83,8 +86,9 @@ request to make yet, so its request valids and ``done_valid`` are low.
 3.1 Handshake Rules
 -------------------
 
-Every port except the instruction cache response and the ALU result is a
-valid/ready pair. The following rules apply to all of them.
+The launch, completion, instruction cache request, pipe request, SFU result
+and LSU result ports are valid/ready pairs. The following rules apply to all
+of them.
 
 * A transfer takes place in a cycle in which valid and ready are both high.
 * Once the sender raises valid, it holds valid and every payload bit stable
@@ -97,7 +101,8 @@ valid/ready pair. The following rules apply to all of them.
 * The environment may raise and lower its own ready in any cycle.
 
 The instruction cache response and the ALU result have no ready. The block
-takes them in the cycle they are valid.
+takes them in the cycle they are valid. The APB4 port follows its own
+protocol (section 3.9), and ``irq`` is a level (section 3.10).
 
 In the port tables, *W* is the width in bits and *Dir* is seen from the block.
 Ports of the ALU are packed arrays indexed by port number
@@ -188,15 +193,20 @@ Port                Dir  W    Description
 ==================  ===  ===  ===================================================
 
 Each warp has at most one request outstanding, so ``ic_rsp_warp`` identifies
-the request. The response must arrive at least one cycle after the transfer
-of its request, and responses of different warps may arrive in any order. At
-most one response arrives per cycle. The response has no ready.
+the request. The cache must return exactly one response for each request
+transfer, and never a response for a warp without an outstanding request. The
+response must arrive at least one cycle after the transfer of its request,
+and responses of different warps may arrive in any order. At most one
+response arrives per cycle. The response has no ready.
 
 The block requests the pair that contains the warp's PC. When the PC is odd,
-only the upper word is used. A response of a warp whose PC was redirected by a
-taken branch while the request was outstanding is discarded. An error response
-causes no fault by itself. The warp faults (``FAULT_FETCH``) only when it
-reaches the first word it needed from that pair, as section 8 describes.
+only the upper word is used. A warp never takes a branch while its request is
+outstanding, because it is chosen only with an empty buffer or with one entry
+without control effect left behind, and a branch that takes effect is not
+followed by a choice (see below). An assertion checks this, so no response is
+discarded for a redirect. An error response causes no fault by itself. The
+warp faults (``FAULT_FETCH``) only when it reaches the first word it needed
+from that pair, as section 8 describes.
 
 The request outputs are driven from registers. ``ic_req_valid`` and
 ``ic_req_warp`` come straight from flip-flops (``ic_req_valid`` also goes low
@@ -210,18 +220,24 @@ effect (``CTRL_NOP``) and without a fetch fault, which the warp is expected to
 issue next. A branch or exit that takes effect is not followed by a choice.
 One warp is chosen per cycle and only while the port is free or transfers in
 that cycle. Active-pool warps, and pending warps without a head that are
-fetched with them (section 9.1), are served before other pending ones, and a
-rotating pointer that starts after the warp served last orders the warps within each
-group. A warp that issues in the current cycle alternates with the other
-waiting active warps when both are present. In variant B, when both
-schedulers issue a warp that can be chosen, a bit that changes at every such
-meeting decides which of the two goes first, so each scheduler wins every
-second meeting.
+fetched with them (section 9.1), are served before other pending ones. A
+rotating pointer orders the warps with an empty buffer within each group. It
+starts at slot 0 after reset and moves past each warp chosen from an empty
+buffer. A warp that issues in the current cycle alternates with the waiting
+active warps when both are present, and it goes first at the first such
+meeting after reset. In variant B, when both schedulers issue a warp that can
+be chosen and one of the two is chosen, a bit decides which. It starts with
+scheduler 0 after reset and changes each time such a choice is made, so the
+two schedulers win these choices in turn. The other warp can be chosen in a
+later cycle.
 
-A response whose warp still holds an entry waits in one of two park slots and
-is written into the buffer in the first cycle in which the buffer is empty. A
-parked response goes ahead of a response arriving in the same cycle, which
-then waits in a park slot itself. A response is discarded when its warp is no
+A response whose warp holds an entry at the start of the cycle waits in one
+of two park slots. A parked response is written into the buffer in a cycle in
+which the buffer of its warp is empty at the start of the cycle. Only one
+response is written per cycle. A parked response goes ahead of a response
+arriving in the same cycle, which then waits in a park slot itself. When both
+parked responses can be written, one is written and the other waits, and the
+order between them is free. A response is discarded when its warp is no
 longer live, or when it has to wait and both park slots stay taken. The PC
 then stays, so the same pair is requested again later. A warp's request
 remains outstanding, and the warp is not requested again, until its response
@@ -261,10 +277,11 @@ Port                 Dir  W    Description
 Operands an opcode does not read, and result lanes outside the mask, are don't
 care. A request transferred in cycle *t* must return its result in cycle
 *t* + 4 with the same tag. The ALU result has no ready and cannot be refused.
-Each request holds a result-buffer entry from dispatch, and the tag names that
-entry. The ALU model holds ``alu_req_ready`` high in normal runs. The block
-tolerates it low and then waits, and the 4-cycle result rule still applies to
-the transfer cycle.
+Each request holds one of the 8 result-buffer entries of its port from
+dispatch, and the tag names that entry. An ALU instruction moves into the
+dispatch register only while an entry of its port is free. The ALU model holds
+``alu_req_ready`` high in normal runs. The block tolerates it low and then
+waits, and the 4-cycle result rule still applies to the transfer cycle.
 
 3.7 SFU
 -------
@@ -289,12 +306,15 @@ Port                 Dir  W    Description
 ``sfu_rsp_data``     in   512  Result. Lanes outside the mask are don't care.
 ===================  ===  ===  ================================================
 
-The SFU takes one request every 4 cycles. Its ``sfu_req_ready`` is low for the
-3 cycles after each transfer. It offers each result 12 cycles after the
-request transfer, or later when the block holds ``sfu_rsp_ready`` low, and
-returns results in the order it took the requests. A request holds one of the
-four SFU result entries from dispatch, so ``sfu_rsp_ready`` is high whenever
-the block is out of reset.
+The SFU model takes one request every 4 cycles. Its ``sfu_req_ready`` is low
+for the 3 cycles after each transfer. It offers each result 12 cycles after
+the request transfer and returns results in the order it took the requests.
+The block relies on none of these figures. It requires only that the SFU
+returns exactly one result for each request transfer, with the tag of that
+request, and never a tag without an outstanding request. A request holds one
+of the four SFU result entries from dispatch, and an SFU instruction moves
+into the dispatch register only while one is free. ``sfu_rsp_ready`` is
+therefore high whenever the block is out of reset.
 
 3.8 LSU
 -------
@@ -328,8 +348,10 @@ The LSU performs accesses in the order it takes them and may return load
 results in any order. Up to 32 loads are outstanding, one per tag. A tag is
 reserved when the load is selected and is free again in the cycle after its
 response transfer. Stores get no response, and the block sees no store error.
-``lsu_rsp_ready`` is low only while the four LSU result entries are all
-occupied. The LSU must not respond with a tag that has no outstanding load.
+``lsu_rsp_ready`` is low in reset and while the four LSU result entries are
+all occupied. An error response takes no entry but waits for the same ready,
+so ready does not depend on the payload. The LSU must respond exactly once to
+each load it took, and never with a tag that has no outstanding load.
 
 3.9 APB4
 --------
@@ -352,11 +374,14 @@ Port               Dir  W    Description
 ``apb_pslverr``    out  1    Error, valid in the access phase.
 =================  ===  ===  ===================================================
 
-An access completes in its first access phase, with no wait states. A read
-returns the register state at the start of the access cycle. A write takes
-effect at the end of the access cycle, so it is visible from the next cycle.
-``apb_pslverr`` is raised in the access phase, and the access changes nothing
-and reads as zero, in these cases:
+An access completes in its first access phase, with no wait states. The address
+is decoded in the setup phase, so every access phase must follow a setup phase
+with the same address, as APB4 requires. An assertion checks it. A setup phase
+in the last reset cycle is decoded, so its access can complete in the first
+cycle after reset. A read returns the register state at the start of the access
+cycle. A write takes effect at the end of the access cycle, so it is visible
+from the next cycle. ``apb_pslverr`` is raised in the access phase, and the
+access changes nothing and reads as zero, in these cases:
 
 * The address is not mapped (section 11.2).
 * A write goes to a read-only register.
