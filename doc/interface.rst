@@ -695,32 +695,37 @@ Each workgroup has a barrier with an expected count (the workgroup size), an
 arrived count and a finished count. Each warp has its own arrived and finished
 bits, so it is counted at most once in each.
 
-When BAR takes effect, the warp waits at the barrier. It is not ready and is
-demoted in the next cycle. Its arrival is counted in the first cycle in which
-no collector or dispatch register holds an instruction of it. Its stores
-selected before the BAR have then been taken by the LSU.
+When BAR takes effect in cycle *t*, the warp waits at the barrier from cycle
+*t* + 1. It is not ready and is demoted in cycle *t* + 1. Its arrival is
+counted in the first cycle from *t* + 1 on in which no collector or dispatch
+register holds an instruction of it. Its stores selected before the BAR have
+then been taken by the LSU.
 
-The barrier releases in the cycle in which the arrived count is non-zero and
-equals the expected count minus the finished count. Warps not yet launched are
-part of the expected count, so a barrier cannot release before all warps of
-the workgroup have launched or finished. On release all waiting warps of the
-workgroup leave the barrier together, the arrived count returns to zero, and
-the released warps become promotion candidates. A warp whose BAR was elided
-does not arrive.
+The barrier releases in a cycle in which the arrived count is non-zero and
+equals the expected count minus the finished count. Both counts are taken as
+they stand at the start of the cycle, so the release follows the arrival or
+finish that completes them by one cycle. Warps not yet launched are part of the
+expected count, so a barrier cannot release before all warps of the workgroup
+have launched or finished. On release all waiting warps of the workgroup leave
+the barrier together at the end of the release cycle, the arrived count returns
+to zero, and the released warps can become promotion candidates from the next
+cycle (section 9.1). A warp whose BAR was elided does not arrive.
 
 7.3 Exit, Halt and Drain
 ------------------------
 
 A warp leaves when EXIT takes effect or when it takes a fault. It selects
-nothing after the exit or faulting instruction (for a load error, nothing
-after the response cycle), leaves its active slot in the next cycle, if it
-holds one, and is never promoted again. Older instructions already selected
-complete and write.
+nothing after the exit or faulting instruction (for a load error, nothing after
+the response cycle). When it holds an active slot, it is demoted in the cycle
+after the exit, the fault or the load error response, so its bit in
+``WARP_ACTIVE`` clears one cycle later. It is never promoted again. Older
+instructions already selected complete and write.
 
-A leaving warp is counted as finished in the first cycle in which no collector
-or dispatch register holds an instruction of it. Only the first of its exit
-and faults counts. If its arrival at a barrier had been counted, the same
-update moves it from arrived to finished.
+A leaving warp is counted as finished in the first cycle after the exit, the
+fault or the load error response in which no collector or dispatch register
+holds an instruction of it. Only the first of its exit and faults counts. If
+its arrival at a barrier had been counted, the same update moves it from
+arrived to finished.
 
 A leaving warp drains. It has drained in the first cycle in which all of these
 hold:
@@ -741,9 +746,12 @@ take a launch from cycle *t* + 1.
 A workgroup completes when its expected number of warps have all launched,
 finished and freed their slots. It is then offered on the completion port
 (section 3.4) with ``done_fault`` set if any of its warps made a fault record.
-Because a slot is freed only after its record has been queued, all records of
-the workgroup are in the fault queue, or already popped, when the completion is
-offered. The workgroup index becomes idle when the completion transfers.
+The offer is registered, so when the last slot of the workgroup is freed in
+cycle *t*, ``done_valid`` rises in cycle *t* + 2 at the earliest, and later
+when another offer is still waiting. Because a slot is freed only after its
+record has been queued, all records of the workgroup are in the fault queue, or
+already popped, when the completion is offered. The workgroup index becomes
+idle when the completion transfers.
 
 8. Faults
 =========
@@ -791,10 +799,12 @@ warp's buffer and would be selected. The warp halts at that instruction. The
 faulting instruction and everything younger are never selected, write nothing
 and go to no pipe. Older instructions in collectors and pipes complete and
 write. An illegal or fetch-error head needs no operand or guard and faults as
-soon as the warp is active and not blocked. A fetch error is reported at the
-PC of the first word the warp needed from the failed pair. A failed pair that
-a taken branch discards causes no fault. A fault cycle counts in no counter
-and does not show as an issue on the trace interface.
+soon as the warp is active and not blocked. A fetch error is reported at the PC
+of the first word the warp needed from the failed pair. A response that is
+discarded (section 3.5) causes no fault, and its pair is fetched again while
+the warp is live. A fault cycle counts in no counter other than ``CYCLES`` and
+``ALU_BUSY`` (section 12.2) and does not show as an issue on the trace
+interface.
 
 8.4 Load Errors
 ---------------
