@@ -950,9 +950,11 @@ took its requests stay with their instructions when it stalls, so the two
 pipes can still hold all 4 collectors of a scheduler for a while. The issue
 bound counts such cycles as saturated (section 9.4).
 
-A warp that still has an older SFU or LSU instruction in a collector waits
-behind it, and is not dependency-ready, while the scheduler holds a follower
-or while no place of that older instruction's pipe is available.
+A warp whose head is bound for a collector and that still has an older SFU or
+LSU instruction in a collector waits behind it, and is not dependency-ready,
+while the scheduler holds a follower or while no place of that older
+instruction's pipe is available. An elided or control head does not wait behind
+it.
 
 A dependency-ready warp is ready in every respect when, for an instruction
 bound for a collector, all of these also hold:
@@ -966,12 +968,12 @@ bound for a collector, all of these also hold:
 Otherwise the warp lacks each resource that is missing or reserved for
 another warp.
 
-In variant A a load tag is offered to the scheduler whenever one is free. In
-variant B the load tags are shared. In each cycle the favoured scheduler is
-offered a tag when one is free, and the other scheduler only when two or more
-are free, so the two never take the same tag. Scheduler 1 is favoured in a
-cycle in which one of its warps holds the load tag reservation (section 9.3),
-and scheduler 0 otherwise.
+In variant A the lowest free load tag is offered to the scheduler whenever one
+is free. In variant B the load tags are shared. In each cycle the favoured
+scheduler is offered the lowest free tag when one is free, and the other
+scheduler the highest free tag only when two or more are free, so the two never
+take the same tag. Scheduler 1 is favoured in a cycle in which one of its warps
+holds the load tag reservation (section 9.3), and scheduler 0 otherwise.
 
 9.3 Selection
 -------------
@@ -982,16 +984,20 @@ oldest ready warp is selected. Selection stops while ``CTRL.ISSUE_EN`` is 0.
 
 Each active warp has a wait count. It runs in every cycle in which the warp is
 dependency-ready and not selected, also when the warp lacks a collector, a
-place or a load tag, and it keeps its value in other cycles. It stops at 31,
-and it returns to zero when the warp is selected or leaves the active pool. A
-warp with a wait count of 8 or more is starving, and starving warps take
-precedence over the greedy and oldest rules. Among the starving warps that are
-dependency-ready in a cycle, the largest wait count wins. Of two warps at 31,
-the one that reached 31 first wins, and any other tie goes to the older warp.
-This warp is the top warp of its scheduler in that cycle. A warp at 31
-therefore ranks behind at most 7 warps of its scheduler, those that reached 31
-before it, and each of them leaves 31 when it is selected. This also holds
-while all load tags are in use.
+place or a load tag and also while ``CTRL.ISSUE_EN`` is 0. It keeps its value
+in other cycles. It stops at 31, and it returns to zero when the warp is
+selected or leaves the active pool. A warp with a wait count of 8 or more is
+starving.
+
+Starving warps take precedence over the greedy and oldest rules. When any
+starving warp is ready, the ready starving warp with the largest wait count is
+selected. The top warp of a scheduler in a cycle is the starving
+dependency-ready warp with the largest wait count, whether it is ready or not.
+In both choices, of two warps at 31 the one that reached 31 first ranks first,
+and any other tie goes to the older warp. A warp at 31 therefore ranks behind
+at most 7 warps of its scheduler, those that reached 31 before it, and each of
+them leaves 31 when it is selected. This also holds while all load tags are
+in use.
 
 When the top warp is not ready, the resources it lacks are reserved for it
 from the next cycle, as follows:
@@ -1008,17 +1014,16 @@ lasts only while its warp is the top warp and still lacks the resource.
 One load tag reservation serves the whole block, and it holds tags only while
 they are exhausted for its warp. While it holds, no warp of either scheduler
 other than its own warp may take a tag. A top warp claims it in a cycle in
-which its head is a load and no load tag is offered to its scheduler. A free
-tag that the reservation holds for another warp does not make a claim. The
-reservation holds from the cycle after the claim and is kept in every cycle in
-which no tag is offered to its warp, whatever else that warp lacks. It ends
-after the first cycle in which its warp is selected, is offered a tag and not
-selected, leaves the active pool or stops being the top warp of its
-scheduler. Its warp is offered every free tag, because its scheduler is
+which its head is a load that is not elided and no load tag is offered to its
+scheduler. A free tag that the reservation holds for another warp does not make
+a claim. The reservation holds from the cycle after the claim and is kept in
+every cycle in which no tag is offered to its warp, whatever else that warp
+lacks. It ends after the first cycle in which its warp is selected, is offered
+a tag and not selected, leaves the active pool or stops being the top warp of
+its scheduler. Its warp is offered every free tag, because its scheduler is
 favoured, so the reservation keeps a free tag from other warps in at most one
 cycle. When the reservation ends or is free, the next claimant takes it, and
-when both schedulers claim in one cycle the favoured scheduler's warp takes
-it.
+when both schedulers claim in one cycle the favoured scheduler's warp takes it.
 
 9.4 Bounds
 ----------
