@@ -1200,11 +1200,12 @@ Bits     Field            Access  Reset  Description
                                          and fault pushes go on.
 [1]      ``IRQ_EN``       RW      0      Enables ``irq``.
 [2]      ``CNT_FREEZE``   RW      0      1 stops all counters (section 12.1).
-[3]      ``CNT_CLEAR``    RW      0      Writing 1 clears all counters. Reads 0.
+[3]      ``CNT_CLEAR``    WO      0      Writing 1 clears all counters (section
+                                         12.1). The bit is not stored.
 =======  ===============  ======  =====  ============================================
 
-A write takes effect from the next cycle. ``CNT_CLEAR`` is the only bit the
-hardware changes, and it is never seen as 1.
+A write takes effect from the next cycle. ``CNT_CLEAR`` acts only in the cycle
+of the write and always reads as 0. The hardware changes no bit of ``CTRL``.
 
 11.6 STATUS (0x00C)
 -------------------
@@ -1356,10 +1357,11 @@ Each scheduler has the counters below. They are 48 bits wide, wrap, and count
 only while ``CTRL.CNT_FREEZE`` is 0. The event of a cycle counts when
 ``CNT_FREEZE`` is 0 in that cycle, and it is added to the counter in the
 following cycle. A read in the access phase of cycle *t* therefore sees the
-events up to cycle *t* - 2. After a clear written in cycle *t*, the counters
-count the events of cycle *t* + 1 on. The counts are exact, and only their
-visibility lags by one cycle. The following
-table gives their indices and definitions.
+events up to cycle *t* - 2. A clear written in cycle *t* sets the counters to 0
+at the end of that cycle and drops the events of cycles *t* - 1 and *t*, so the
+counters count the events of cycle *t* + 1 on. The counts are exact, and only
+their visibility lags by one cycle. The following table gives their indices and
+definitions.
 
 =====  ======================  ================================================
 Index  Name                    Counts
@@ -1400,8 +1402,9 @@ Counter                       Condition
                               collector, an SFU or LSU quota place or a load
                               tag, or finds one reserved for another warp.
 ``STALL_SHORT``               Some active warp with a valid head waits on a
-                              pending ALU or compare result, or behind an older
-                              SFU or LSU instruction of its own (section 9.2).
+                              pending ALU or compare result and on no pending
+                              load or SFU result, or waits behind an older SFU
+                              or LSU instruction of its own (section 9.2).
 ``STALL_LONG``                Some active warp waits on a pending load or SFU
                               result, or a warp leaves the active pool in this
                               cycle because of one.
