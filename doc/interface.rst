@@ -1542,7 +1542,7 @@ parameters ``NUM_SCHED`` and ``NUM_BANKS`` of the variant (1 and 4 in variant
 A, 2 and 8 in variant B). A testbench reads it hierarchically at
 ``<top instance>.u_core.trace``, for example ``tb.dut.u_core.trace``,
 through its ``monitor`` modport. All signals are sampled at the rising edge of
-``clk`` and is meaningful only when ``rst_n`` is high.
+``clk`` and are meaningful only when ``rst_n`` is high.
 
 The following table gives the meaning of each signal. *[s]* is indexed by
 scheduler and *[b]* by bank.
@@ -1581,7 +1581,15 @@ Signal                     W            Meaning
                                         (warp, wg, code, more, pc, mask).
 ``warp_active``            32           Bit *w*: warp *w* holds an active slot.
 ``warp_ready``             32           Bit *w*: warp *w* is ready in every
-                                        respect in this cycle.
+                                        respect in this cycle (section 9.2).
+                                        All bits are 0 while
+                                        ``CTRL.ISSUE_EN`` is 0.
+``warp_dep_ready``         32           Bit *w*: warp *w* is active and
+                                        dependency-ready in this cycle (section
+                                        9.2), also while ``CTRL.ISSUE_EN`` is 0.
+``warp_candidate``         32           Bit *w*: warp *w* is in the pending pool
+                                        and is a promotion candidate of any
+                                        class in this cycle (section 9.1).
 =========================  ===========  ===========================================
 
 For each warp the register and predicate writes on this interface appear in
