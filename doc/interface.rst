@@ -1423,11 +1423,36 @@ A cycle with a fault at selection counts in no counter except ``CYCLES`` and
 ==============
 
 The following table gives the outcome wherever two events meet on one address,
-register or resource in the same cycle.
+register or resource in the same cycle. Where the order of two events is free,
+the table says so, and a testbench must accept either order.
 
 ==========================================  ==========================================
 Meeting                                     Outcome
 ==========================================  ==========================================
+Register read and a hardware update of any  The read returns the state at the start of
+status or fault register                    the cycle.
+``CTRL`` write and a selection, a counted   The cycle of the write runs under the old
+event or ``irq`` of the same cycle          value, and the new value applies from the
+                                            next cycle. A freeze written in cycle *t*
+                                            still counts the events of cycle *t*.
+``CTRL`` write with ``CNT_CLEAR`` set and   The counters clear at the end of the write
+a later read of ``CTRL``                    cycle. The bit is not stored, so every
+                                            read of ``CTRL`` returns 0 in bit 3.
+``CNT_CLEAR`` and a counter increment       Clear wins. The counter reads 0 in the
+                                            next cycle, and the events of the write
+                                            cycle and the cycle before it are not
+                                            counted (section 12.1).
+``CNT_CLEAR`` and ``CNT_FREEZE`` written    Counters are cleared and then held.
+together
+``CNT_CLEAR`` and a hold register           Hold registers keep their value. A ``HI``
+                                            read after the clear and before the next
+                                            ``LO`` read of that counter returns the
+                                            bits held before the clear.
+APB write to a counter and its increment    The write is refused with ``apb_pslverr``
+                                            and the counter counts as usual.
+Counter ``LO`` read and an increment        The read and the hold register take the
+                                            value at the start of the cycle, which
+                                            holds the events up to two cycles before.
 Fault push and ``FAULT_POP`` write          The pop removes the head as it stood at
                                             the start of the cycle. The push happens
                                             only if the queue was not full at the
@@ -1438,100 +1463,161 @@ Fault push and ``FAULT_POP`` write          The pop removes the head as it stood
 Several warps ready to push a record        One record enters per cycle, the first
                                             ready slot above the slot pushed last
                                             (section 8.5).
-APB write to ``CTRL`` and the self-clear    The APB write wins. ``CNT_CLEAR`` is
-of ``CNT_CLEAR``                            never seen as 1.
-``CNT_CLEAR`` and a counter increment       Clear wins, so the counter reads 0 in the
-                                            next cycle and the event is not
-                                            counted.
-``CNT_CLEAR`` and ``CNT_FREEZE`` written    Counters are cleared and then held.
-together
-``CTRL`` write and a selection, a counted   The cycle of the write runs under the old
-event or ``irq`` of the same cycle          value, and the new value applies from the
-                                            next cycle. A freeze written in cycle *t*
-                                            still counts the events of cycle *t*.
-APB write to a counter and its              The write is refused with ``apb_pslverr``
-increment                                   and the counter counts as usual.
-Counter ``LO`` read and an increment        The read and the hold register take the
-                                            value at the start of the cycle, which
-                                            holds the events up to two cycles
-                                            before.
-Register read and a hardware update of      The read returns the state at the start
-any status or fault register                of the cycle.
-Launch and the drain of the same slot,      A slot freed in cycle *t* is free from
-or the push of its record                   cycle *t* + 1, so the launch in cycle *t*
+Push into an empty queue and ``IRQ_EN``     ``irq`` rises two cycles after the push
+set                                         cycle.
+``FAULT_POP`` of the last record and        ``irq`` falls two cycles after the pop
+``IRQ_EN`` set                              cycle.
+Launch and the drain of the same slot, or   A slot freed in cycle *t* is free from
+the push of its record                      cycle *t* + 1, so the launch in cycle *t*
                                             takes another slot or waits.
+Two launches in consecutive cycles          Each takes the slot given by section 7.1
+                                            with the occupancy left by the one before,
+                                            and ranks follow launch order.
 Launch and the completion of the same       Not allowed. The index may be reused from
 workgroup index                             the cycle after the completion transfer.
-Two launches in consecutive cycles          Each takes the slot given by section 7.1
-                                            with the occupancy left by the one
-                                            before, and ranks follow launch order.
+Launch, arrival, finish and freed slots of  All are counted in the same update of the
+one workgroup in one cycle                  workgroup's counts, including the finish
+                                            of a launch with a zero mask.
 Several workgroups complete                 Lowest index offered first, one per
-                                            transfer. An offer stays until taken.
-Two or more results for one bank            One write per bank per cycle, oldest
-                                            arrival first among the results
-                                            offered. The SFU and the LSU buffer
-                                            each offer only their oldest result,
-                                            so a younger ALU result can be
-                                            written ahead of an SFU or LSU result
-                                            that waits behind another in its
-                                            buffer. Results of different
-                                            registers may be written in any order.
-                                            A result taken in cycle *t* is written
-                                            no later than cycle *t* + 16 in variant
-                                            A and *t* + 24 in variant B.
-Two results for one register                Only in an accumulate chain. The older
-                                            arrives first and is written first.
-Write of a register or predicate and the    The pending bit is released in the write
-selection of a reader                       cycle, and the reader can be selected from
-                                            the next cycle (section 10.1). An ALU
-                                            result that arrives in the cycle of the
-                                            selection is not forwarded (section 10.2).
-Bank read and write on one row              Does not happen, because a reader waits
-                                            for the pending bit. An assertion checks
-                                            it, and the RAM model returns the old
-                                            data.
-Write-back and four collector reads on      The write uses the write port and is not
-one bank                                    delayed. Reads are granted one per cycle,
-                                            oldest collector first.
-Two collectors allocated in one cycle       The scheduler favoured by a bit that
-(variant B)                                 alternates every cycle is older.
-Both schedulers offer to the SFU or LSU     The oldest complete collector moves into
-(variant B)                                 the shared dispatch register first.
-Both schedulers want the last load tag      The favoured scheduler takes it (section
-(variant B)                                 9.2).
-Both schedulers claim the load tag          The favoured scheduler's warp takes it
-reservation (variant B)                     (section 9.3). The other warp takes no
-                                            tag until the reservation ends, and it
-                                            claims again if it still lacks one.
-Barrier release and a fault of a waiting    That warp is finished and halted, not
-warp                                        released. The others are released.
+                                            transfer. An offer stays until taken, so a
+                                            lower index that completes while another
+                                            is offered waits.
+Completion transfer and the completion of   The next offer is chosen in the transfer
+another workgroup                           cycle among the workgroups then complete,
+                                            other than the one transferred, and shows
+                                            from the next cycle.
 Arrival of one warp and finish of another   Both count in the same update, and the
-                                            barrier releases if the condition then
-                                            holds.
+                                            barrier releases in the next cycle if the
+                                            condition then holds.
+Barrier release and a load error of a       That warp halts and is not released. It
+waiting warp                                counts as finished when it has left the
+                                            collectors (section 7.3). The other warps
+                                            are released. A precise fault cannot meet
+                                            a release, because a warp at a barrier
+                                            selects nothing.
 Load error and exit of the same warp        The exit counts as finish, and the error
                                             still makes a record.
 Load error of a warp that holds a record    ``more`` is set, nothing else changes.
 Load error and a selection of the same      The instruction selected in the response
 warp                                        cycle runs and writes. The warp selects
                                             nothing from the next cycle.
-Load error and a precise fault of the       The fault is taken in that cycle and makes
-same warp                                   the record, and the error sets ``more``.
-Load response and a load selection          The tag of the response is free from the
-                                            next cycle (section 3.8), so the load
-                                            takes another tag or waits.
+Load error and a precise fault of the same  The fault is taken in that cycle and makes
+warp                                        the record, and the error sets ``more``.
+Load result and the exit of its warp        The result is written as usual. The warp
+                                            drains after the write (section 7.3).
+Taken branch and an outstanding fetch       Does not happen. A warp with a request
+                                            outstanding takes no branch (section 3.5),
+                                            and an assertion checks it.
+Both schedulers issue a warp that fetch     When one of them is chosen, a bit that
+can choose, in one cycle (variant B)        starts with scheduler 0 after reset and
+                                            changes at each such choice decides which
+                                            (section 3.5).
+Fetch response and the issue that empties   The buffer counts as occupied in that
+its warp's buffer                           cycle, so the response waits in a park
+                                            slot and can be written from the next
+                                            cycle.
+Parked response and a new response in one   The parked response is written first and
+cycle                                       the new one takes a park slot (section
+                                            3.5).
+Two parked responses that can both be       One is written and the other waits. The
+written                                     order is free.
+Fetch response and a load error of its      The warp is still live in the response
+warp                                        cycle, so the response is written or
+                                            parked. It is never issued, and a parked
+                                            response is discarded in the next cycle.
+                                            An exit or a precise fault cannot meet an
+                                            outstanding fetch, because the buffer then
+                                            holds no control or faulting entry
+                                            (section 3.5).
 Two wakes in one cycle                      Both can be promoted in that cycle.
 Wake, barrier-release and launch            Promoted in the order of section 9.1.
 candidates for one free slot
-Taken branch and an outstanding fetch       The response is discarded when it
-                                            arrives, and a new fetch follows it.
-Both schedulers issue a warp that fetch     The scheduler favoured by a bit that
-can choose, in one cycle (variant B)        changes at every such meeting is
-                                            fetched first (section 3.5).
-Parked response and a new response in one   The parked response is written first
-cycle                                       and the new one takes a park slot
-                                            (section 3.5).
-Push into an empty queue and ``IRQ_EN``     ``irq`` rises two cycles after the push
-set                                         cycle.
+Demotion and promotion in one cycle         An active slot left in cycle *t* is
+                                            counted free from cycle *t* + 1, so the
+                                            promotion in cycle *t* uses another free
+                                            slot or waits.
+Launch and a waiting candidate of the same  The launched warp enters the pending pool,
+scheduler                                   also when an active slot is free (section
+                                            7.1).
+Selection and demotion of the same warp in  Happens for an elided head whose
+one cycle                                   registers wait on a load or SFU result.
+                                            The instruction is selected, and the warp
+                                            leaves the active pool at the end of the
+                                            cycle (section 9.1).
+Selections of both schedulers in one cycle  Both proceed. They use different warps,
+(variant B)                                 collectors and ALU ports, and different
+                                            load tags (section 9.2).
+Write of a register or predicate and the    The pending bit is released in the write
+selection of a reader                       cycle, and the reader can be selected from
+                                            the next cycle (section 10.1). An ALU
+                                            result that arrives in the cycle of the
+                                            selection is not forwarded (section 10.2).
+Selection of a writer and the write of the  Only in an accumulate chain (section
+same register                               10.2). The producer's result has not
+                                            arrived when the chain opens, so its write
+                                            cannot fall in that cycle.
+Two results for one register                Only in an accumulate chain. The older
+                                            arrives first and is written first.
+Predicate merges of both ALU ports in one   Both merge. They belong to different
+cycle (variant B)                           warps, because each warp has one
+                                            scheduler.
+Several collector reads on one bank         One read per bank per cycle, granted to
+                                            the oldest collector with a slot waiting
+                                            on that bank. Slots of one collector that
+                                            name the same register share one read, and
+                                            a collector can read several banks in one
+                                            cycle.
+Write-back and four collector reads on one  The write uses the write port and is not
+bank                                        delayed. Reads are granted one per cycle,
+                                            oldest collector first.
+Bank read and write on one row              Does not happen, because a reader waits
+                                            for the pending bit. An assertion checks
+                                            it, also for a read in the cycle after the
+                                            write, and the RAM model returns the old
+                                            data in both cases.
+Two collectors allocated in one cycle       The scheduler favoured by a bit that
+(variant B)                                 alternates every cycle is older. Scheduler
+                                            0 is favoured in the first cycle after
+                                            reset.
+Dispatch of a collector and an allocation   A collector taken by dispatch in cycle *t*
+                                            is free from cycle *t* + 1.
+Several complete collectors for one pipe    The oldest moves into the dispatch
+                                            register first. A collector waits while an
+                                            older collector holds an instruction of
+                                            its warp, so each warp leaves in program
+                                            order (section 10.3).
+Both schedulers offer to the SFU or LSU     The oldest complete collector moves into
+(variant B)                                 the shared dispatch register first.
+Request transfer and the next instruction   The dispatch register is loaded again in
+for the same pipe                           the transfer cycle, so requests can
+                                            transfer in consecutive cycles.
+Bank write of a result and dispatch to the  An ALU or SFU entry freed by a bank write
+same result buffer                          in cycle *t* can be taken from cycle
+                                            *t* + 1. A compare entry is freed in the
+                                            cycle its result arrives and can be taken
+                                            from the next cycle.
+Two or more results for one bank            One write per bank per cycle, oldest
+                                            arrival first among the results offered.
+                                            Results that arrive in one cycle are
+                                            ordered ALU port 0, ALU port 1, SFU, LSU.
+                                            The SFU and the LSU buffer each offer only
+                                            their oldest result, so a younger ALU
+                                            result can be written ahead of an SFU or
+                                            LSU result that waits behind another in
+                                            its buffer. Results of different registers
+                                            may be written in any order. A result
+                                            taken in cycle *t* is written no later
+                                            than cycle *t* + 16 in variant A and
+                                            *t* + 24 in variant B.
+Load response and a load selection          The tag of the response is free from the
+                                            next cycle (section 3.8), so the load
+                                            takes another tag or waits.
+Both schedulers want the last load tag      The favoured scheduler takes it (section
+(variant B)                                 9.2).
+Both schedulers claim the load tag          The favoured scheduler's warp takes it
+reservation (variant B)                     (section 9.3). The other warp takes no tag
+                                            until the reservation ends, and it claims
+                                            again if it still lacks one.
 ==========================================  ==========================================
 
 14. Verification View
