@@ -993,11 +993,11 @@ Starving warps take precedence over the greedy and oldest rules. When any
 starving warp is ready, the ready starving warp with the largest wait count is
 selected. The top warp of a scheduler in a cycle is the starving
 dependency-ready warp with the largest wait count, whether it is ready or not.
-In both choices, of two warps at 31 the one that reached 31 first ranks first,
-and any other tie goes to the older warp. A warp at 31 therefore ranks behind
-at most 7 warps of its scheduler, those that reached 31 before it, and each of
-them leaves 31 when it is selected. This also holds while all load tags are
-in use.
+In both choices, when two warps are at 31, the one that reached 31 first ranks
+first, and any other tie goes to the older warp. A warp at 31 therefore ranks
+behind at most 7 warps of its scheduler, those that reached 31 before it, and
+each of them leaves 31 when it is selected. This also holds while all load tags
+are in use.
 
 When the top warp is not ready, the resources it lacks are reserved for it
 from the next cycle, as follows:
