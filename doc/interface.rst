@@ -610,8 +610,8 @@ operand, reserves nothing, marks no register pending and goes to no pipe. It
 counts in ``ELIDED`` and not in ``ISSUED``. Its source and destination
 registers may still be pending when it is elided.
 
-An illegal opcode faults whatever its guard (section 8), so it is never
-elided.
+An illegal opcode, or a word of a failed fetch, faults whatever its guard
+(section 8), so it is never elided.
 
 5.3 Write Masks
 ---------------
