@@ -55,16 +55,19 @@ The block has one clock, ``clk``, and all ports are synchronous to its rising
 edge. The reference flow runs it at 333 MHz. There is one reset, ``rst_n``,
 which is synchronous and active low.
 
-A cycle in which ``rst_n`` is low is a reset cycle. During reset all
-valid and ready outputs of the block are low, so no port transfers anything,
-and the block ignores ``ic_rsp_valid`` and ``alu_rsp_valid``. One reset cycle
-is enough. At the clock edge that ends it the block clears all control state:
-warp slots, pools, instruction buffers, scoreboard, collectors, dispatch
-registers, result buffers, load tags, barrier table, held fault records, the
-fault queue, counters and the APB registers, which take the reset values of
-section 11. Register file contents are not cleared. Predicate registers are
-cleared at each launch instead (section 7.1), and a program must not read a
-vector register it has not written.
+A cycle in which ``rst_n`` is low is a reset cycle. During reset all valid and
+ready outputs of the block are low, so no port transfers anything, and the
+block ignores ``ic_rsp_valid`` and ``alu_rsp_valid``. ``apb_pready``,
+``apb_pslverr`` and ``apb_prdata`` are low as well. ``irq`` is a register and
+keeps its old value through the first reset cycle. It is cleared at the clock
+edge that ends that cycle. One reset cycle is enough. At the clock edge that
+ends it the block clears all control state: warp slots, pools, instruction
+buffers, scoreboard, collectors, dispatch registers, result buffers, load tags,
+barrier table, held fault records, the fault queue, counters and the APB
+registers, which take the reset values of section 11. Register file contents
+are not cleared. Predicate registers are cleared at each launch instead
+(section 7.1), and a program must not read a vector register it has not
+written.
 
 A reset in the middle of traffic discards everything in flight. No completion
 is reported for workgroups that were running, and faults not yet popped are
@@ -83,8 +86,9 @@ request to make yet, so its request valids and ``done_valid`` are low.
 3.1 Handshake Rules
 -------------------
 
-Every port except the instruction cache response and the ALU result is a
-valid/ready pair. The following rules apply to all of them.
+The launch, completion, instruction cache request, pipe request, SFU result
+and LSU result ports are valid/ready pairs. The following rules apply to all
+of them.
 
 * A transfer takes place in a cycle in which valid and ready are both high.
 * Once the sender raises valid, it holds valid and every payload bit stable
@@ -97,7 +101,8 @@ valid/ready pair. The following rules apply to all of them.
 * The environment may raise and lower its own ready in any cycle.
 
 The instruction cache response and the ALU result have no ready. The block
-takes them in the cycle they are valid.
+takes them in the cycle they are valid. The APB4 port follows its own
+protocol (section 3.9), and ``irq`` is a level (section 3.10).
 
 In the port tables, *W* is the width in bits and *Dir* is seen from the block.
 Ports of the ALU are packed arrays indexed by port number
@@ -188,15 +193,20 @@ Port                Dir  W    Description
 ==================  ===  ===  ===================================================
 
 Each warp has at most one request outstanding, so ``ic_rsp_warp`` identifies
-the request. The response must arrive at least one cycle after the transfer
-of its request, and responses of different warps may arrive in any order. At
-most one response arrives per cycle. The response has no ready.
+the request. The cache must return exactly one response for each request
+transfer, and never a response for a warp without an outstanding request. The
+response must arrive at least one cycle after the transfer of its request,
+and responses of different warps may arrive in any order. At most one
+response arrives per cycle. The response has no ready.
 
 The block requests the pair that contains the warp's PC. When the PC is odd,
-only the upper word is used. A response of a warp whose PC was redirected by a
-taken branch while the request was outstanding is discarded. An error response
-causes no fault by itself. The warp faults (``FAULT_FETCH``) only when it
-reaches the first word it needed from that pair, as section 8 describes.
+only the upper word is used. A warp never takes a branch while its request is
+outstanding, because it is chosen only with an empty buffer or with one entry
+without control effect left behind, and a branch that takes effect is not
+followed by a choice (see below). An assertion checks this, so no response is
+discarded for a redirect. An error response causes no fault by itself. The
+warp faults (``FAULT_FETCH``) only when it reaches the first word it needed
+from that pair, as section 8 describes.
 
 The request outputs are driven from registers. ``ic_req_valid`` and
 ``ic_req_warp`` come straight from flip-flops (``ic_req_valid`` also goes low
@@ -210,18 +220,24 @@ effect (``CTRL_NOP``) and without a fetch fault, which the warp is expected to
 issue next. A branch or exit that takes effect is not followed by a choice.
 One warp is chosen per cycle and only while the port is free or transfers in
 that cycle. Active-pool warps, and pending warps without a head that are
-fetched with them (section 9.1), are served before other pending ones, and a
-rotating pointer that starts after the warp served last orders the warps within each
-group. A warp that issues in the current cycle alternates with the other
-waiting active warps when both are present. In variant B, when both
-schedulers issue a warp that can be chosen, a bit that changes at every such
-meeting decides which of the two goes first, so each scheduler wins every
-second meeting.
+fetched with them (section 9.1), are served before other pending ones. A
+rotating pointer orders the warps with an empty buffer within each group. It
+starts at slot 0 after reset and moves past each warp chosen from an empty
+buffer. A warp that issues in the current cycle alternates with the waiting
+active warps when both are present, and it goes first at the first such
+meeting after reset. In variant B, when both schedulers issue a warp that can
+be chosen and one of the two is chosen, a bit decides which. It starts with
+scheduler 0 after reset and changes each time such a choice is made, so the
+two schedulers win these choices in turn. The other warp can be chosen in a
+later cycle.
 
-A response whose warp still holds an entry waits in one of two park slots and
-is written into the buffer in the first cycle in which the buffer is empty. A
-parked response goes ahead of a response arriving in the same cycle, which
-then waits in a park slot itself. A response is discarded when its warp is no
+A response whose warp holds an entry at the start of the cycle waits in one
+of two park slots. A parked response is written into the buffer in a cycle in
+which the buffer of its warp is empty at the start of the cycle. Only one
+response is written per cycle. A parked response goes ahead of a response
+arriving in the same cycle, which then waits in a park slot itself. When both
+parked responses can be written, one is written and the other waits, and the
+order between them is free. A response is discarded when its warp is no
 longer live, or when it has to wait and both park slots stay taken. The PC
 then stays, so the same pair is requested again later. A warp's request
 remains outstanding, and the warp is not requested again, until its response
@@ -261,10 +277,11 @@ Port                 Dir  W    Description
 Operands an opcode does not read, and result lanes outside the mask, are don't
 care. A request transferred in cycle *t* must return its result in cycle
 *t* + 4 with the same tag. The ALU result has no ready and cannot be refused.
-Each request holds a result-buffer entry from dispatch, and the tag names that
-entry. The ALU model holds ``alu_req_ready`` high in normal runs. The block
-tolerates it low and then waits, and the 4-cycle result rule still applies to
-the transfer cycle.
+Each request holds one of the 8 result-buffer entries of its port from
+dispatch, and the tag names that entry. An ALU instruction moves into the
+dispatch register only while an entry of its port is free. The ALU model holds
+``alu_req_ready`` high in normal runs. The block tolerates it low and then
+waits, and the 4-cycle result rule still applies to the transfer cycle.
 
 3.7 SFU
 -------
@@ -289,12 +306,15 @@ Port                 Dir  W    Description
 ``sfu_rsp_data``     in   512  Result. Lanes outside the mask are don't care.
 ===================  ===  ===  ================================================
 
-The SFU takes one request every 4 cycles. Its ``sfu_req_ready`` is low for the
-3 cycles after each transfer. It offers each result 12 cycles after the
-request transfer, or later when the block holds ``sfu_rsp_ready`` low, and
-returns results in the order it took the requests. A request holds one of the
-four SFU result entries from dispatch, so ``sfu_rsp_ready`` is high whenever
-the block is out of reset.
+The SFU model takes one request every 4 cycles. Its ``sfu_req_ready`` is low
+for the 3 cycles after each transfer. It offers each result 12 cycles after
+the request transfer and returns results in the order it took the requests.
+The block relies on none of these figures. It requires only that the SFU
+returns exactly one result for each request transfer, with the tag of that
+request, and never a tag without an outstanding request. A request holds one
+of the four SFU result entries from dispatch, and an SFU instruction moves
+into the dispatch register only while one is free. ``sfu_rsp_ready`` is
+therefore high whenever the block is out of reset.
 
 3.8 LSU
 -------
@@ -328,8 +348,10 @@ The LSU performs accesses in the order it takes them and may return load
 results in any order. Up to 32 loads are outstanding, one per tag. A tag is
 reserved when the load is selected and is free again in the cycle after its
 response transfer. Stores get no response, and the block sees no store error.
-``lsu_rsp_ready`` is low only while the four LSU result entries are all
-occupied. The LSU must not respond with a tag that has no outstanding load.
+``lsu_rsp_ready`` is low in reset and while the four LSU result entries are
+all occupied. An error response takes no entry but waits for the same ready,
+so ready does not depend on the payload. The LSU must respond exactly once to
+each load it took, and never with a tag that has no outstanding load.
 
 3.9 APB4
 --------
@@ -352,11 +374,14 @@ Port               Dir  W    Description
 ``apb_pslverr``    out  1    Error, valid in the access phase.
 =================  ===  ===  ===================================================
 
-An access completes in its first access phase, with no wait states. A read
-returns the register state at the start of the access cycle. A write takes
-effect at the end of the access cycle, so it is visible from the next cycle.
-``apb_pslverr`` is raised in the access phase, and the access changes nothing
-and reads as zero, in these cases:
+An access completes in its first access phase, with no wait states. The address
+is decoded in the setup phase, so every access phase must follow a setup phase
+with the same address, as APB4 requires. An assertion checks it. A setup phase
+in the last reset cycle is decoded, so its access can complete in the first
+cycle after reset. A read returns the register state at the start of the access
+cycle. A write takes effect at the end of the access cycle, so it is visible
+from the next cycle. ``apb_pslverr`` is raised in the access phase, and the
+access changes nothing and reads as zero, in these cases:
 
 * The address is not mapped (section 11.2).
 * A write goes to a read-only register.
@@ -585,8 +610,8 @@ operand, reserves nothing, marks no register pending and goes to no pipe. It
 counts in ``ELIDED`` and not in ``ISSUED``. Its source and destination
 registers may still be pending when it is elided.
 
-An illegal opcode faults whatever its guard (section 8), so it is never
-elided.
+An illegal opcode, or a word of a failed fetch, faults whatever its guard
+(section 8), so it is never elided.
 
 5.3 Write Masks
 ---------------
@@ -670,32 +695,37 @@ Each workgroup has a barrier with an expected count (the workgroup size), an
 arrived count and a finished count. Each warp has its own arrived and finished
 bits, so it is counted at most once in each.
 
-When BAR takes effect, the warp waits at the barrier. It is not ready and is
-demoted in the next cycle. Its arrival is counted in the first cycle in which
-no collector or dispatch register holds an instruction of it. Its stores
-selected before the BAR have then been taken by the LSU.
+When BAR takes effect in cycle *t*, the warp waits at the barrier from cycle
+*t* + 1. It is not ready and is demoted in cycle *t* + 1. Its arrival is
+counted in the first cycle from *t* + 1 on in which no collector or dispatch
+register holds an instruction of it. Its stores selected before the BAR have
+then been taken by the LSU.
 
-The barrier releases in the cycle in which the arrived count is non-zero and
-equals the expected count minus the finished count. Warps not yet launched are
-part of the expected count, so a barrier cannot release before all warps of
-the workgroup have launched or finished. On release all waiting warps of the
-workgroup leave the barrier together, the arrived count returns to zero, and
-the released warps become promotion candidates. A warp whose BAR was elided
-does not arrive.
+The barrier releases in a cycle in which the arrived count is non-zero and
+equals the expected count minus the finished count. Both counts are taken as
+they stand at the start of the cycle, so the release follows the arrival or
+finish that completes them by one cycle. Warps not yet launched are part of the
+expected count, so a barrier cannot release before all warps of the workgroup
+have launched or finished. On release all waiting warps of the workgroup leave
+the barrier together at the end of the release cycle, the arrived count returns
+to zero, and the released warps can become promotion candidates from the next
+cycle (section 9.1). A warp whose BAR was elided does not arrive.
 
 7.3 Exit, Halt and Drain
 ------------------------
 
 A warp leaves when EXIT takes effect or when it takes a fault. It selects
-nothing after the exit or faulting instruction (for a load error, nothing
-after the response cycle), leaves its active slot in the next cycle, if it
-holds one, and is never promoted again. Older instructions already selected
-complete and write.
+nothing after the exit or faulting instruction (for a load error, nothing after
+the response cycle). When it holds an active slot, it is demoted in the cycle
+after the exit, the fault or the load error response, so its bit in
+``WARP_ACTIVE`` clears one cycle later. It is never promoted again. Older
+instructions already selected complete and write.
 
-A leaving warp is counted as finished in the first cycle in which no collector
-or dispatch register holds an instruction of it. Only the first of its exit
-and faults counts. If its arrival at a barrier had been counted, the same
-update moves it from arrived to finished.
+A leaving warp is counted as finished in the first cycle after the exit, the
+fault or the load error response in which no collector or dispatch register
+holds an instruction of it. Only the first of its exit and faults counts. If
+its arrival at a barrier had been counted, the same update moves it from
+arrived to finished.
 
 A leaving warp drains. It has drained in the first cycle in which all of these
 hold:
@@ -716,9 +746,12 @@ take a launch from cycle *t* + 1.
 A workgroup completes when its expected number of warps have all launched,
 finished and freed their slots. It is then offered on the completion port
 (section 3.4) with ``done_fault`` set if any of its warps made a fault record.
-Because a slot is freed only after its record has been queued, all records of
-the workgroup are in the fault queue, or already popped, when the completion is
-offered. The workgroup index becomes idle when the completion transfers.
+The offer is registered, so when the last slot of the workgroup is freed in
+cycle *t*, ``done_valid`` rises in cycle *t* + 2 at the earliest, and later
+when another offer is still waiting. Because a slot is freed only after its
+record has been queued, all records of the workgroup are in the fault queue, or
+already popped, when the completion is offered. The workgroup index becomes
+idle when the completion transfers.
 
 8. Faults
 =========
@@ -766,10 +799,12 @@ warp's buffer and would be selected. The warp halts at that instruction. The
 faulting instruction and everything younger are never selected, write nothing
 and go to no pipe. Older instructions in collectors and pipes complete and
 write. An illegal or fetch-error head needs no operand or guard and faults as
-soon as the warp is active and not blocked. A fetch error is reported at the
-PC of the first word the warp needed from the failed pair. A failed pair that
-a taken branch discards causes no fault. A fault cycle counts in no counter
-and does not show as an issue on the trace interface.
+soon as the warp is active and not blocked. A fetch error is reported at the PC
+of the first word the warp needed from the failed pair. A response that is
+discarded (section 3.5) causes no fault, and its pair is fetched again while
+the warp is live. A fault cycle counts in no counter other than ``CYCLES`` and
+``ALU_BUSY`` (section 12.2) and does not show as an issue on the trace
+interface.
 
 8.4 Load Errors
 ---------------
@@ -915,9 +950,11 @@ took its requests stay with their instructions when it stalls, so the two
 pipes can still hold all 4 collectors of a scheduler for a while. The issue
 bound counts such cycles as saturated (section 9.4).
 
-A warp that still has an older SFU or LSU instruction in a collector waits
-behind it, and is not dependency-ready, while the scheduler holds a follower
-or while no place of that older instruction's pipe is available.
+A warp whose head is bound for a collector and that still has an older SFU or
+LSU instruction in a collector waits behind it, and is not dependency-ready,
+while the scheduler holds a follower or while no place of that older
+instruction's pipe is available. An elided or control head does not wait behind
+it.
 
 A dependency-ready warp is ready in every respect when, for an instruction
 bound for a collector, all of these also hold:
@@ -931,12 +968,12 @@ bound for a collector, all of these also hold:
 Otherwise the warp lacks each resource that is missing or reserved for
 another warp.
 
-In variant A a load tag is offered to the scheduler whenever one is free. In
-variant B the load tags are shared. In each cycle the favoured scheduler is
-offered a tag when one is free, and the other scheduler only when two or more
-are free, so the two never take the same tag. Scheduler 1 is favoured in a
-cycle in which one of its warps holds the load tag reservation (section 9.3),
-and scheduler 0 otherwise.
+In variant A the lowest free load tag is offered to the scheduler whenever one
+is free. In variant B the load tags are shared. In each cycle the favoured
+scheduler is offered the lowest free tag when one is free, and the other
+scheduler the highest free tag only when two or more are free, so the two never
+take the same tag. Scheduler 1 is favoured in a cycle in which one of its warps
+holds the load tag reservation (section 9.3), and scheduler 0 otherwise.
 
 9.3 Selection
 -------------
@@ -947,16 +984,20 @@ oldest ready warp is selected. Selection stops while ``CTRL.ISSUE_EN`` is 0.
 
 Each active warp has a wait count. It runs in every cycle in which the warp is
 dependency-ready and not selected, also when the warp lacks a collector, a
-place or a load tag, and it keeps its value in other cycles. It stops at 31,
-and it returns to zero when the warp is selected or leaves the active pool. A
-warp with a wait count of 8 or more is starving, and starving warps take
-precedence over the greedy and oldest rules. Among the starving warps that are
-dependency-ready in a cycle, the largest wait count wins. Of two warps at 31,
-the one that reached 31 first wins, and any other tie goes to the older warp.
-This warp is the top warp of its scheduler in that cycle. A warp at 31
-therefore ranks behind at most 7 warps of its scheduler, those that reached 31
-before it, and each of them leaves 31 when it is selected. This also holds
-while all load tags are in use.
+place or a load tag and also while ``CTRL.ISSUE_EN`` is 0. It keeps its value
+in other cycles. It stops at 31, and it returns to zero when the warp is
+selected or leaves the active pool. A warp with a wait count of 8 or more is
+starving.
+
+Starving warps take precedence over the greedy and oldest rules. When any
+starving warp is ready, the ready starving warp with the largest wait count is
+selected. The top warp of a scheduler in a cycle is the starving
+dependency-ready warp with the largest wait count, whether it is ready or not.
+In both choices, when two warps are at 31, the one that reached 31 first ranks
+first, and any other tie goes to the older warp. A warp at 31 therefore ranks
+behind at most 7 warps of its scheduler, those that reached 31 before it, and
+each of them leaves 31 when it is selected. This also holds while all load tags
+are in use.
 
 When the top warp is not ready, the resources it lacks are reserved for it
 from the next cycle, as follows:
@@ -973,17 +1014,16 @@ lasts only while its warp is the top warp and still lacks the resource.
 One load tag reservation serves the whole block, and it holds tags only while
 they are exhausted for its warp. While it holds, no warp of either scheduler
 other than its own warp may take a tag. A top warp claims it in a cycle in
-which its head is a load and no load tag is offered to its scheduler. A free
-tag that the reservation holds for another warp does not make a claim. The
-reservation holds from the cycle after the claim and is kept in every cycle in
-which no tag is offered to its warp, whatever else that warp lacks. It ends
-after the first cycle in which its warp is selected, is offered a tag and not
-selected, leaves the active pool or stops being the top warp of its
-scheduler. Its warp is offered every free tag, because its scheduler is
+which its head is a load that is not elided and no load tag is offered to its
+scheduler. A free tag that the reservation holds for another warp does not make
+a claim. The reservation holds from the cycle after the claim and is kept in
+every cycle in which no tag is offered to its warp, whatever else that warp
+lacks. It ends after the first cycle in which its warp is selected, is offered
+a tag and not selected, leaves the active pool or stops being the top warp of
+its scheduler. Its warp is offered every free tag, because its scheduler is
 favoured, so the reservation keeps a free tag from other warps in at most one
 cycle. When the reservation ends or is free, the next claimant takes it, and
-when both schedulers claim in one cycle the favoured scheduler's warp takes
-it.
+when both schedulers claim in one cycle the favoured scheduler's warp takes it.
 
 9.4 Bounds
 ----------
@@ -1160,11 +1200,12 @@ Bits     Field            Access  Reset  Description
                                          and fault pushes go on.
 [1]      ``IRQ_EN``       RW      0      Enables ``irq``.
 [2]      ``CNT_FREEZE``   RW      0      1 stops all counters (section 12.1).
-[3]      ``CNT_CLEAR``    RW      0      Writing 1 clears all counters. Reads 0.
+[3]      ``CNT_CLEAR``    WO      0      Writing 1 clears all counters (section
+                                         12.1). The bit is not stored.
 =======  ===============  ======  =====  ============================================
 
-A write takes effect from the next cycle. ``CNT_CLEAR`` is the only bit the
-hardware changes, and it is never seen as 1.
+A write takes effect from the next cycle. ``CNT_CLEAR`` acts only in the cycle
+of the write and always reads as 0. The hardware changes no bit of ``CTRL``.
 
 11.6 STATUS (0x00C)
 -------------------
@@ -1316,10 +1357,11 @@ Each scheduler has the counters below. They are 48 bits wide, wrap, and count
 only while ``CTRL.CNT_FREEZE`` is 0. The event of a cycle counts when
 ``CNT_FREEZE`` is 0 in that cycle, and it is added to the counter in the
 following cycle. A read in the access phase of cycle *t* therefore sees the
-events up to cycle *t* - 2. After a clear written in cycle *t*, the counters
-count the events of cycle *t* + 1 on. The counts are exact, and only their
-visibility lags by one cycle. The following
-table gives their indices and definitions.
+events up to cycle *t* - 2. A clear written in cycle *t* sets the counters to 0
+at the end of that cycle and drops the events of cycles *t* - 1 and *t*, so the
+counters count the events of cycle *t* + 1 on. The counts are exact, and only
+their visibility lags by one cycle. The following table gives their indices and
+definitions.
 
 =====  ======================  ================================================
 Index  Name                    Counts
@@ -1360,8 +1402,9 @@ Counter                       Condition
                               collector, an SFU or LSU quota place or a load
                               tag, or finds one reserved for another warp.
 ``STALL_SHORT``               Some active warp with a valid head waits on a
-                              pending ALU or compare result, or behind an older
-                              SFU or LSU instruction of its own (section 9.2).
+                              pending ALU or compare result and on no pending
+                              load or SFU result, or waits behind an older SFU
+                              or LSU instruction of its own (section 9.2).
 ``STALL_LONG``                Some active warp waits on a pending load or SFU
                               result, or a warp leaves the active pool in this
                               cycle because of one.
@@ -1380,11 +1423,36 @@ A cycle with a fault at selection counts in no counter except ``CYCLES`` and
 ==============
 
 The following table gives the outcome wherever two events meet on one address,
-register or resource in the same cycle.
+register or resource in the same cycle. Where the order of two events is free,
+the table says so, and a testbench must accept either order.
 
 ==========================================  ==========================================
 Meeting                                     Outcome
 ==========================================  ==========================================
+Register read and a hardware update of any  The read returns the state at the start of
+status or fault register                    the cycle.
+``CTRL`` write and a selection, a counted   The cycle of the write runs under the old
+event or ``irq`` of the same cycle          value, and the new value applies from the
+                                            next cycle. A freeze written in cycle *t*
+                                            still counts the events of cycle *t*.
+``CTRL`` write with ``CNT_CLEAR`` set and   The counters clear at the end of the write
+a later read of ``CTRL``                    cycle. The bit is not stored, so every
+                                            read of ``CTRL`` returns 0 in bit 3.
+``CNT_CLEAR`` and a counter increment       Clear wins. The counter reads 0 in the
+                                            next cycle, and the events of the write
+                                            cycle and the cycle before it are not
+                                            counted (section 12.1).
+``CNT_CLEAR`` and ``CNT_FREEZE`` written    Counters are cleared and then held.
+together
+``CNT_CLEAR`` and a hold register           Hold registers keep their value. A ``HI``
+                                            read after the clear and before the next
+                                            ``LO`` read of that counter returns the
+                                            bits held before the clear.
+APB write to a counter and its increment    The write is refused with ``apb_pslverr``
+                                            and the counter counts as usual.
+Counter ``LO`` read and an increment        The read and the hold register take the
+                                            value at the start of the cycle, which
+                                            holds the events up to two cycles before.
 Fault push and ``FAULT_POP`` write          The pop removes the head as it stood at
                                             the start of the cycle. The push happens
                                             only if the queue was not full at the
@@ -1395,100 +1463,161 @@ Fault push and ``FAULT_POP`` write          The pop removes the head as it stood
 Several warps ready to push a record        One record enters per cycle, the first
                                             ready slot above the slot pushed last
                                             (section 8.5).
-APB write to ``CTRL`` and the self-clear    The APB write wins. ``CNT_CLEAR`` is
-of ``CNT_CLEAR``                            never seen as 1.
-``CNT_CLEAR`` and a counter increment       Clear wins, so the counter reads 0 in the
-                                            next cycle and the event is not
-                                            counted.
-``CNT_CLEAR`` and ``CNT_FREEZE`` written    Counters are cleared and then held.
-together
-``CTRL`` write and a selection, a counted   The cycle of the write runs under the old
-event or ``irq`` of the same cycle          value, and the new value applies from the
-                                            next cycle. A freeze written in cycle *t*
-                                            still counts the events of cycle *t*.
-APB write to a counter and its              The write is refused with ``apb_pslverr``
-increment                                   and the counter counts as usual.
-Counter ``LO`` read and an increment        The read and the hold register take the
-                                            value at the start of the cycle, which
-                                            holds the events up to two cycles
-                                            before.
-Register read and a hardware update of      The read returns the state at the start
-any status or fault register                of the cycle.
-Launch and the drain of the same slot,      A slot freed in cycle *t* is free from
-or the push of its record                   cycle *t* + 1, so the launch in cycle *t*
+Push into an empty queue and ``IRQ_EN``     ``irq`` rises two cycles after the push
+set                                         cycle.
+``FAULT_POP`` of the last record and        ``irq`` falls two cycles after the pop
+``IRQ_EN`` set                              cycle.
+Launch and the drain of the same slot, or   A slot freed in cycle *t* is free from
+the push of its record                      cycle *t* + 1, so the launch in cycle *t*
                                             takes another slot or waits.
+Two launches in consecutive cycles          Each takes the slot given by section 7.1
+                                            with the occupancy left by the one before,
+                                            and ranks follow launch order.
 Launch and the completion of the same       Not allowed. The index may be reused from
 workgroup index                             the cycle after the completion transfer.
-Two launches in consecutive cycles          Each takes the slot given by section 7.1
-                                            with the occupancy left by the one
-                                            before, and ranks follow launch order.
+Launch, arrival, finish and freed slots of  All are counted in the same update of the
+one workgroup in one cycle                  workgroup's counts, including the finish
+                                            of a launch with a zero mask.
 Several workgroups complete                 Lowest index offered first, one per
-                                            transfer. An offer stays until taken.
-Two or more results for one bank            One write per bank per cycle, oldest
-                                            arrival first among the results
-                                            offered. The SFU and the LSU buffer
-                                            each offer only their oldest result,
-                                            so a younger ALU result can be
-                                            written ahead of an SFU or LSU result
-                                            that waits behind another in its
-                                            buffer. Results of different
-                                            registers may be written in any order.
-                                            A result taken in cycle *t* is written
-                                            no later than cycle *t* + 16 in variant
-                                            A and *t* + 24 in variant B.
-Two results for one register                Only in an accumulate chain. The older
-                                            arrives first and is written first.
-Write of a register or predicate and the    The pending bit is released in the write
-selection of a reader                       cycle, and the reader can be selected from
-                                            the next cycle (section 10.1). An ALU
-                                            result that arrives in the cycle of the
-                                            selection is not forwarded (section 10.2).
-Bank read and write on one row              Does not happen, because a reader waits
-                                            for the pending bit. An assertion checks
-                                            it, and the RAM model returns the old
-                                            data.
-Write-back and four collector reads on      The write uses the write port and is not
-one bank                                    delayed. Reads are granted one per cycle,
-                                            oldest collector first.
-Two collectors allocated in one cycle       The scheduler favoured by a bit that
-(variant B)                                 alternates every cycle is older.
-Both schedulers offer to the SFU or LSU     The oldest complete collector moves into
-(variant B)                                 the shared dispatch register first.
-Both schedulers want the last load tag      The favoured scheduler takes it (section
-(variant B)                                 9.2).
-Both schedulers claim the load tag          The favoured scheduler's warp takes it
-reservation (variant B)                     (section 9.3). The other warp takes no
-                                            tag until the reservation ends, and it
-                                            claims again if it still lacks one.
-Barrier release and a fault of a waiting    That warp is finished and halted, not
-warp                                        released. The others are released.
+                                            transfer. An offer stays until taken, so a
+                                            lower index that completes while another
+                                            is offered waits.
+Completion transfer and the completion of   The next offer is chosen in the transfer
+another workgroup                           cycle among the workgroups then complete,
+                                            other than the one transferred, and shows
+                                            from the next cycle.
 Arrival of one warp and finish of another   Both count in the same update, and the
-                                            barrier releases if the condition then
-                                            holds.
+                                            barrier releases in the next cycle if the
+                                            condition then holds.
+Barrier release and a load error of a       That warp halts and is not released. It
+waiting warp                                counts as finished when it has left the
+                                            collectors (section 7.3). The other warps
+                                            are released. A precise fault cannot meet
+                                            a release, because a warp at a barrier
+                                            selects nothing.
 Load error and exit of the same warp        The exit counts as finish, and the error
                                             still makes a record.
 Load error of a warp that holds a record    ``more`` is set, nothing else changes.
 Load error and a selection of the same      The instruction selected in the response
 warp                                        cycle runs and writes. The warp selects
                                             nothing from the next cycle.
-Load error and a precise fault of the       The fault is taken in that cycle and makes
-same warp                                   the record, and the error sets ``more``.
-Load response and a load selection          The tag of the response is free from the
-                                            next cycle (section 3.8), so the load
-                                            takes another tag or waits.
+Load error and a precise fault of the same  The fault is taken in that cycle and makes
+warp                                        the record, and the error sets ``more``.
+Load result and the exit of its warp        The result is written as usual. The warp
+                                            drains after the write (section 7.3).
+Taken branch and an outstanding fetch       Does not happen. A warp with a request
+                                            outstanding takes no branch (section 3.5),
+                                            and an assertion checks it.
+Both schedulers issue a warp that fetch     When one of them is chosen, a bit that
+can choose, in one cycle (variant B)        starts with scheduler 0 after reset and
+                                            changes at each such choice decides which
+                                            (section 3.5).
+Fetch response and the issue that empties   The buffer counts as occupied in that
+its warp's buffer                           cycle, so the response waits in a park
+                                            slot and can be written from the next
+                                            cycle.
+Parked response and a new response in one   The parked response is written first and
+cycle                                       the new one takes a park slot (section
+                                            3.5).
+Two parked responses that can both be       One is written and the other waits. The
+written                                     order is free.
+Fetch response and a load error of its      The warp is still live in the response
+warp                                        cycle, so the response is written or
+                                            parked. It is never issued, and a parked
+                                            response is discarded in the next cycle.
+                                            An exit or a precise fault cannot meet an
+                                            outstanding fetch, because the buffer then
+                                            holds no control or faulting entry
+                                            (section 3.5).
 Two wakes in one cycle                      Both can be promoted in that cycle.
 Wake, barrier-release and launch            Promoted in the order of section 9.1.
 candidates for one free slot
-Taken branch and an outstanding fetch       The response is discarded when it
-                                            arrives, and a new fetch follows it.
-Both schedulers issue a warp that fetch     The scheduler favoured by a bit that
-can choose, in one cycle (variant B)        changes at every such meeting is
-                                            fetched first (section 3.5).
-Parked response and a new response in one   The parked response is written first
-cycle                                       and the new one takes a park slot
-                                            (section 3.5).
-Push into an empty queue and ``IRQ_EN``     ``irq`` rises two cycles after the push
-set                                         cycle.
+Demotion and promotion in one cycle         An active slot left in cycle *t* is
+                                            counted free from cycle *t* + 1, so the
+                                            promotion in cycle *t* uses another free
+                                            slot or waits.
+Launch and a waiting candidate of the same  The launched warp enters the pending pool,
+scheduler                                   also when an active slot is free (section
+                                            7.1).
+Selection and demotion of the same warp in  Happens for an elided head whose
+one cycle                                   registers wait on a load or SFU result.
+                                            The instruction is selected, and the warp
+                                            leaves the active pool at the end of the
+                                            cycle (section 9.1).
+Selections of both schedulers in one cycle  Both proceed. They use different warps,
+(variant B)                                 collectors and ALU ports, and different
+                                            load tags (section 9.2).
+Write of a register or predicate and the    The pending bit is released in the write
+selection of a reader                       cycle, and the reader can be selected from
+                                            the next cycle (section 10.1). An ALU
+                                            result that arrives in the cycle of the
+                                            selection is not forwarded (section 10.2).
+Selection of a writer and the write of the  Only in an accumulate chain (section
+same register                               10.2). The producer's result has not
+                                            arrived when the chain opens, so its write
+                                            cannot fall in that cycle.
+Two results for one register                Only in an accumulate chain. The older
+                                            arrives first and is written first.
+Predicate merges of both ALU ports in one   Both merge. They belong to different
+cycle (variant B)                           warps, because each warp has one
+                                            scheduler.
+Several collector reads on one bank         One read per bank per cycle, granted to
+                                            the oldest collector with a slot waiting
+                                            on that bank. Slots of one collector that
+                                            name the same register share one read, and
+                                            a collector can read several banks in one
+                                            cycle.
+Write-back and four collector reads on one  The write uses the write port and is not
+bank                                        delayed. Reads are granted one per cycle,
+                                            oldest collector first.
+Bank read and write on one row              Does not happen, because a reader waits
+                                            for the pending bit. An assertion checks
+                                            it, also for a read in the cycle after the
+                                            write, and the RAM model returns the old
+                                            data in both cases.
+Two collectors allocated in one cycle       The scheduler favoured by a bit that
+(variant B)                                 alternates every cycle is older. Scheduler
+                                            0 is favoured in the first cycle after
+                                            reset.
+Dispatch of a collector and an allocation   A collector taken by dispatch in cycle *t*
+                                            is free from cycle *t* + 1.
+Several complete collectors for one pipe    The oldest moves into the dispatch
+                                            register first. A collector waits while an
+                                            older collector holds an instruction of
+                                            its warp, so each warp leaves in program
+                                            order (section 10.3).
+Both schedulers offer to the SFU or LSU     The oldest complete collector moves into
+(variant B)                                 the shared dispatch register first.
+Request transfer and the next instruction   The dispatch register is loaded again in
+for the same pipe                           the transfer cycle, so requests can
+                                            transfer in consecutive cycles.
+Bank write of a result and dispatch to the  An ALU or SFU entry freed by a bank write
+same result buffer                          in cycle *t* can be taken from cycle
+                                            *t* + 1. A compare entry is freed in the
+                                            cycle its result arrives and can be taken
+                                            from the next cycle.
+Two or more results for one bank            One write per bank per cycle, oldest
+                                            arrival first among the results offered.
+                                            Results that arrive in one cycle are
+                                            ordered ALU port 0, ALU port 1, SFU, LSU.
+                                            The SFU and the LSU buffer each offer only
+                                            their oldest result, so a younger ALU
+                                            result can be written ahead of an SFU or
+                                            LSU result that waits behind another in
+                                            its buffer. Results of different registers
+                                            may be written in any order. A result
+                                            taken in cycle *t* is written no later
+                                            than cycle *t* + 16 in variant A and
+                                            *t* + 24 in variant B.
+Load response and a load selection          The tag of the response is free from the
+                                            next cycle (section 3.8), so the load
+                                            takes another tag or waits.
+Both schedulers want the last load tag      The favoured scheduler takes it (section
+(variant B)                                 9.2).
+Both schedulers claim the load tag          The favoured scheduler's warp takes it
+reservation (variant B)                     (section 9.3). The other warp takes no tag
+                                            until the reservation ends, and it claims
+                                            again if it still lacks one.
 ==========================================  ==========================================
 
 14. Verification View
@@ -1499,7 +1628,7 @@ parameters ``NUM_SCHED`` and ``NUM_BANKS`` of the variant (1 and 4 in variant
 A, 2 and 8 in variant B). A testbench reads it hierarchically at
 ``<top instance>.u_core.trace``, for example ``tb.dut.u_core.trace``,
 through its ``monitor`` modport. All signals are sampled at the rising edge of
-``clk`` and is meaningful only when ``rst_n`` is high.
+``clk`` and are meaningful only when ``rst_n`` is high.
 
 The following table gives the meaning of each signal. *[s]* is indexed by
 scheduler and *[b]* by bank.
@@ -1538,7 +1667,15 @@ Signal                     W            Meaning
                                         (warp, wg, code, more, pc, mask).
 ``warp_active``            32           Bit *w*: warp *w* holds an active slot.
 ``warp_ready``             32           Bit *w*: warp *w* is ready in every
-                                        respect in this cycle.
+                                        respect in this cycle (section 9.2).
+                                        All bits are 0 while
+                                        ``CTRL.ISSUE_EN`` is 0.
+``warp_dep_ready``         32           Bit *w*: warp *w* is active and
+                                        dependency-ready in this cycle (section
+                                        9.2), also while ``CTRL.ISSUE_EN`` is 0.
+``warp_candidate``         32           Bit *w*: warp *w* is in the pending pool
+                                        and is a promotion candidate of any
+                                        class in this cycle (section 9.1).
 =========================  ===========  ===========================================
 
 For each warp the register and predicate writes on this interface appear in
