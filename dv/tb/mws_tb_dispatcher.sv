@@ -114,10 +114,13 @@ module mws_tb_dispatcher
     return !(remaining[entry.wg] == 0 && awaiting_done[entry.wg]);
   endfunction
 
+  // A launch into an open workgroup carries a random size, which the block
+  // must ignore
   task automatic present(int unsigned at);
     launch_valid   <= 1'b1;
     launch_wg      <= WG_W'(entries[at].wg);
-    launch_wg_size <= WG_SIZE_W'(entries[at].wg_size);
+    launch_wg_size <= (remaining[entries[at].wg] != 0) ? WG_SIZE_W'($urandom) :
+        WG_SIZE_W'(entries[at].wg_size);
     launch_pc      <= PC_W'(entries[at].pc);
     launch_mask    <= NUM_LANES'(entries[at].mask);
     launch_index   <= entries[at].index;

@@ -95,8 +95,10 @@ module mws_lifecycle_checker
   ))
   else $error("lifecycle: launch request dropped or changed before the transfer");
 
+  // Only the launch that opens a workgroup carries its size
   a_launch_size :
-  assert property (launch_valid |-> launch_wg_size >= 1 && launch_wg_size <= WG_SIZE_W'(NUM_WARPS))
+  assert property (launch_valid && !group_open[launch_wg]
+                   |-> launch_wg_size >= 1 && launch_wg_size <= WG_SIZE_W'(NUM_WARPS))
   else $error("lifecycle: launch_wg_size %0d out of range", launch_wg_size);
 
   a_launch_count :
