@@ -1393,11 +1393,15 @@ counts whatever else applies.
 ============================  ====================================================
 Counter                       Condition
 ============================  ====================================================
-``STALL_BANK``                Some active warp is ready in every respect except
-                              for a free collector, and some collector of this
-                              scheduler that is occupied now had a read request
-                              denied during its current occupancy because
-                              another collector was granted the bank.
+``STALL_BANK``                Some active warp is dependency-ready and bound for
+                              a collector, no collector of this scheduler is
+                              free, and each place and load tag that the warp
+                              needs is available (a reservation for another
+                              warp is not considered here). Some collector of
+                              this scheduler that is occupied now must also
+                              have had a read request denied during its current
+                              occupancy because another collector was granted
+                              the bank.
 ``STALL_COLLECTOR``           Some active warp is dependency-ready but lacks a
                               collector, an SFU or LSU quota place or a load
                               tag, or finds one reserved for another warp.
