@@ -525,14 +525,10 @@ written. Every other candidate is a barrier-release or launch candidate. A
 release shows when a warp at a barrier becomes a candidate without such a
 wait, and it marks every warp of that workgroup at the barrier as released.
 
-Two signals of the trace interface are not defined in the Interface
-Specification, and the checker assumes this meaning for them:
-
-* ``warp_candidate[w]``: warp *w* is in the pending pool and is a promotion
-  candidate of section 9.1 in this cycle. It is used to rank other warps and
-  to count candidate ages, never to decide whether a warp woke.
-* ``warp_dep_ready[w]``: warp *w* is dependency-ready as section 9.2 defines
-  it.
+The checker reads ``warp_candidate`` and ``warp_dep_ready`` of the trace
+interface as the Interface Specification, section 14, defines them. It uses
+``warp_candidate`` to rank other warps and to count candidate ages, never to
+decide whether a warp woke.
 
 5.2 Launch Slot
 ---------------
