@@ -877,8 +877,8 @@ apart from the restart of a candidate without a head described below.
 
 A pending warp can be without a head to judge, when its instruction buffer has
 been empty since it waited at a barrier, or since it was demoted in the cycle
-in which its head was selected (an elided or control head whose registers wait
-on a load). Outside a barrier such a warp counts as waiting on a long-latency
+in which its head was selected (an elided head whose registers wait on a
+load, since a control instruction reads and writes no register). Outside a barrier such a warp counts as waiting on a long-latency
 producer while a load or SFU result of it is outstanding and none has been
 written since it lost its head or since the release. While it waits at the
 barrier or after it, or after such a demotion, with such a result outstanding,
