@@ -14,6 +14,7 @@ module mws_tb_sfu
     input logic rst_n,
     input int   seed,
     input int   ready_pct,
+    input logic hold,
 
     input  logic                 sfu_req_valid,
     output logic                 sfu_req_ready,
@@ -77,7 +78,7 @@ module mws_tb_sfu
         busy_left--;
         sfu_req_ready <= 1'b0;
       end else begin
-        sfu_req_ready <= rng.chance(ready_pct);
+        sfu_req_ready <= rng.chance(ready_pct) && !hold;
       end
 
       // Offer the oldest result once due

@@ -187,6 +187,8 @@ module tb
   bit          ending;
 
   logic        launch_enable;
+  logic        launch_held;
+  logic        sfu_held;
   logic        check_enable;
   logic        fault_enable;
   logic        irq_enable;
@@ -221,6 +223,8 @@ module tb
   int          lsu_stall_cycles;
   int          lsu_stretch_max;
   int          lsu_run_max;
+  int          sfu_hold_loads;
+  int          launch_hold;
   int          reset_cycle;
   int          target_ipc_pct;
   int          target_alu_busy_pct;
@@ -295,7 +299,7 @@ module tb
   mws_tb_dispatcher u_dispatcher (
       .clk           (clk),
       .rst_n         (rst_n),
-      .enable        (launch_enable),
+      .enable        (launch_enable && !launch_held),
       .launch_gap    (launch_gap),
       .launch_valid  (launch_valid),
       .launch_ready  (launch_ready),
@@ -367,6 +371,7 @@ module tb
       .rst_n        (rst_n),
       .seed         (seed),
       .ready_pct    (sfu_ready_pct),
+      .hold         (sfu_held),
       .sfu_req_valid(sfu_req_valid),
       .sfu_req_ready(sfu_req_ready),
       .sfu_req_tag  (sfu_req_tag),
@@ -403,6 +408,63 @@ module tb
       .lsu_rsp_data (lsu_rsp_data),
       .lsu_rsp_error(lsu_rsp_error)
   );
+
+  // ---------------------------------------------------------------------------
+  // Holds of directed tests
+  // ---------------------------------------------------------------------------
+  // A hold keeps the SFU or the launch port waiting until the block has built
+  // the state a test needs, so that state does not depend on fetch or
+  // selection timing.
+  logic        follower_seen;
+  logic        lsu_refused;
+  int          loads_outstanding;
+  int unsigned launches_seen;
+  int unsigned lsu_selected      [NUM_WARPS];
+  int unsigned lsu_presented     [NUM_WARPS];
+  int unsigned follower_mark     [NUM_WARPS];
+
+  assign launch_held = launch_hold > 0 && !follower_seen &&
+      launches_seen + int'(launch_valid && launch_ready) >= launch_hold;
+
+  // Loads and stores of a warp reach the LSU port in program order, so those
+  // selected but not yet presented sit in collectors. An ALU instruction
+  // selected behind them is a follower, held from the next cycle.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lsu_refused       = 1'b0;
+      loads_outstanding = 0;
+      foreach (lsu_selected[w]) begin
+        lsu_selected[w]  = 0;
+        lsu_presented[w] = 0;
+        follower_mark[w] = 0;
+      end
+      sfu_held      <= sfu_hold_loads > 0;
+      follower_seen <= 1'b0;
+      launches_seen <= 0;
+    end else begin
+      if (lsu_req_valid && lsu_req_ready && !lsu_req_store) loads_outstanding++;
+      if (lsu_rsp_valid && lsu_rsp_ready) loads_outstanding--;
+      if (sfu_hold_loads > 0 && loads_outstanding >= sfu_hold_loads) sfu_held <= 1'b0;
+      if (launch_valid && launch_ready) launches_seen <= launches_seen + 1;
+
+      if (lsu_req_valid && !lsu_refused) lsu_presented[lsu_req_warp]++;
+      foreach (follower_mark[w]) begin
+        if (follower_mark[w] > lsu_presented[w] && lsu_req_valid && !lsu_req_ready)
+          follower_seen <= 1'b1;
+      end
+      for (int s = 0; s < NUM_SCHED; s++) begin
+        int unsigned       w;
+        logic        [7:0] opcode;
+        if (!trace.issue_valid[s] || trace.issue_elided[s]) continue;
+        w      = int'(trace.issue_warp[s]);
+        opcode = 8'(mws_imem_read(int'(trace.issue_pc[s])) >> 56);
+        if (opcode == OP_LD || opcode == OP_ST) lsu_selected[w]++;
+        else if (opcode >= OP_IADD && opcode < OP_RCP && lsu_selected[w] > lsu_presented[w])
+          follower_mark[w] = lsu_selected[w];
+      end
+      lsu_refused = lsu_req_valid && !lsu_req_ready;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Monitors and checkers
@@ -738,6 +800,8 @@ module tb
     lsu_stall_cycles    = knob("lsu_stall_cycles", 0);
     lsu_stretch_max     = knob("lsu_stretch_max", 0);
     lsu_run_max         = knob("lsu_run_max", 0);
+    sfu_hold_loads      = knob("sfu_hold_loads", 0);
+    launch_hold         = knob("launch_hold", 0);
     reset_cycle         = knob("reset_cycle", 0);
     target_ipc_pct      = knob("target_ipc_pct", 0);
     target_alu_busy_pct = knob("target_alu_busy_pct", 0);
@@ -767,6 +831,7 @@ module tb
              lsu_latency_min, lsu_latency_max, max_cycles, idle_limit, apb_test);
     $display("KNOBS lsu_stall=%0d+%0d stretches=%0d/%0d fault_pop=%0d+%0d", lsu_stall_start,
              lsu_stall_cycles, lsu_stretch_max, lsu_run_max, fault_pop_start, fault_pop_gap);
+    $display("KNOBS sfu_hold_loads=%0d launch_hold=%0d", sfu_hold_loads, launch_hold);
   endtask
 
   // ---------------------------------------------------------------------------
