@@ -3,21 +3,19 @@
 ; Stalled stores and a follower beside independent ALU warps
 ; =============================================================================
 
-; The LSU takes no request for the first 100 cycles after reset. Slot 0
+; The LSU takes no request for the first 200 cycles after reset. Slot 0
 ; stores twice: the first store fills the LSU dispatch register, the second
 ; waits in a collector and the IADD after it follows it into another one.
-; Slot 2 stores once more, which fills the LSU quota of scheduler 0 in both
-; variants. Fourteen warps run independent IADDs, seven of them beside the
-; stores on scheduler 0, and every head that is not a store is an ALU
-; instruction, so the ALU is never saturated.
+; Slot 2 stores once more, which finds both LSU places of scheduler 0 taken
+; in both variants. Fourteen warps run independent IADDs, all of them beside
+; the stores in variant A and six in variant B, and every head that is not a
+; store is an ALU instruction, so the ALU is never saturated.
 
-; The second store sits at an even word, so the IADD after it arrives in the
-; same fetched pair and is selected before slot 2's store takes the other LSU
-; place. A refetch between them lets that store win the place. The last IADD
-; of the program keeps the later programs at the word addresses this timing
-; was measured with.
+; Slot 0 is launched alone and the other launches wait until its follower is
+; held, so slot 2's store cannot take the second place first.
 .knob lsu_stall_start=1
-.knob lsu_stall_cycles=100
+.knob lsu_stall_cycles=200
+.knob launch_hold=1
 .knob max_cycles=20000
 
 first:  s2r r0, lane
@@ -67,7 +65,6 @@ first:  s2r r0, lane
         iadd r15, r0, r1
         iadd r16, r0, r1
         iadd r17, r0, r1
-        iadd r10, r0, r1
         exit
 
 second: s2r r0, lane
