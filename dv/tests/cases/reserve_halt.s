@@ -3,15 +3,17 @@
 ; Load error on the warp a reservation is held for
 ; =============================================================================
 
-; The first warp loads a poisoned word, then waits on a chain of RCPs for the
-; address of its second load. Four fillers take the other 31 tags meanwhile,
+; The first warp loads a poisoned word, then waits on an RCP for the address
+; of its second load. Four fillers take the other 31 tags meanwhile,
 ; so the first warp's second load finds no tag and the warp starves alone,
 ; holding the tag reservation, until its first load returns an error and
 ; halts it. The fillers come back for 32 more tags after their first loads
 ; return, and must get them. Two ALU warps keep the scheduler issuing.
 
-; The chain has eight RCPs, so the fillers hold all their tags over 60 cycles
-; before the second load reaches the head.
+; The SFU takes no request until all 32 tags are in use, so the RCP that the
+; second load's address waits for cannot bring that load to the head before
+; the fillers hold their tags.
+.knob sfu_hold_loads=32
 .knob lsu_latency_min=600
 .knob lsu_latency_max=600
 .knob idle_limit=5000
@@ -24,14 +26,7 @@ halted: s2r r0, lane
         movi r6, 1
         i2f r6, r6
         rcp r7, r6
-        rcp r8, r7
-        rcp r9, r8
-        rcp r10, r9
-        rcp r14, r10
-        rcp r15, r14
-        rcp r16, r15
-        rcp r17, r16
-        f2i r11, r17
+        f2i r11, r7
         iadd r12, r2, r11
         ld r5, [r12+16]
         iadd r13, r4, r5
