@@ -116,6 +116,13 @@ Knob                     Fallback     Meaning
                                       ``lsu_req_ready`` low, 0 for none.
 ``lsu_run_max``          0            Longest run of normal service between two
                                       such stretches.
+``sfu_hold_loads``       0            ``sfu_req_ready`` held low from reset until
+                                      this many loads are outstanding at the
+                                      LSU, 0 for none.
+``launch_hold``          0            Launches after the first this many wait
+                                      until an ALU follower is held behind a
+                                      load or store that the LSU refuses, 0 for
+                                      none.
 ``reset_cycle``          0            Reset under traffic at this cycle.
 ``max_cycles``           1,000,000    Watchdog on the test length.
 ``idle_limit``           20,000       Watchdog on cycles without a trace event, at
@@ -181,17 +188,20 @@ Test                         Var.     Seeds  Covers
                                              and launch candidates (section 9.1).
 ``starvation_intermittent``  A, B     1      S5. Older warps hold the SFU quota, a
                                              younger warp starves (section 9.3).
-``lsu_stall_follower``       A, B     1      S6, S7. LSU stalled for 100 cycles with
-                                             a follower behind one warp's store,
-                                             another warp's store waiting and seven
-                                             ALU warps on the scheduler (sections
-                                             9.2, 9.4).
+``lsu_stall_follower``       A, B     3      S6, S7. LSU stalled for 200 cycles.
+                                             Slot 0 runs alone until its follower
+                                             is held behind its second store, and
+                                             another warp's store then waits for an
+                                             LSU place beside 14 (A) or 6 (B) ALU
+                                             warps of the scheduler (sections 9.2,
+                                             9.4).
 ``tag_reserve_both``         B        1      S8. Warps of both schedulers starve on
                                              load tags (section 9.3).
 ``tag_reserve_collector``    A, B     1      S9. ALU chains keep issuing while a
                                              warp starves on a load tag.
-``reserve_halt``             A        1      S10. Load error on the warp that holds
-                                             the tag reservation.
+``reserve_halt``             A        3      S10. Load error on the warp that holds
+                                             the tag reservation. The SFU is held
+                                             until all 32 load tags are in use.
 ``wake_vs_aged``             A        1      S11. Load wakes meet freed slots with
                                              aged candidates waiting (section 9.1).
 ``aged_order``               A, B     1      S12. 32 warps, 300-cycle loads and 16

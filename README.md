@@ -165,7 +165,6 @@ The failing tests stay in the suite and are listed in `dv/known_issues.txt`.
 - `perf_conv8`, variant B: 1.697 instructions per cycle against the 1.70 target (1.725 with the earlier combinational fetch port), because a warp not requested ahead of its last issue reaches the registered fetch request port a cycle later and the two schedulers meet on the one request per cycle. Of the fetch orders and park sizes tried, 1.697 is the best.
 - The 16-cycle issue bound holds in `cap_alu_share`, `bank_bound_alu` and `quota_cap` (variant B) only through the rule that counts a cycle without a free collector as saturated (Malvasia-WS Interface Specification, section 9.4). Six ALU warps sharing the one collector left by the cap, or eight warps with sources in one bank, wait up to 23 cycles.
 - The place cap counts only pipes that refused a request in the previous cycle. The SFU shows ready in each cycle in which it accepts, so every fourth cycle its places go uncounted, and in `quota_cap` all four collectors of a scheduler hold SFU and LSU work for 94 cycles (A) and 373 cycles (B). No check fails.
-- `lsu_stall_follower` and `reserve_halt` reach their situations through cycle-exact races at one seed, which a small change of fetch or selection timing can undo, and their situation checks then fail.
 - The write bound of the result buffers (Malvasia-WS Interface Specification, section 13) is proved only at 8 entries. At the sizes of the variants the proofs did not close, and the bound is checked by assertion in simulation.
 - Timing: `make synth` meets 3.0 ns at its default speed goal. At the balanced goal the path report before buffering fails by 411.0 ps (A) and 220.4 ps (B), on the outcome of the select loop loaded in the selection cycle by the scoreboard, lifecycle, instruction buffer, load tag and fetch units.
 - Layout: the 13 units and the glue are laid out each on its own (`make pnr-units`) and pass `make pnr-check` and `make equiv-pnr`, but the wires between them, a floorplan of the whole block and its GDS have not been made, so the timing between the units rests on the synthesis estimate. `mws_ibuffer` and `mws_fault_queue` of variant A pass only with hold margins of 5 ps and 0 ps against the 20 ps of `syn/config.mk`, and several units were laid out before that margin was set. Variant A did not close when laid out whole (earlier RTL), and variant B has not been laid out whole.
