@@ -888,10 +888,11 @@ even when other results are still outstanding. Each further load or SFU
 result of the warp written before its head arrives starts it again as a wake
 candidate: in the next cycle it is in its first cycle as a candidate, so it
 ranks as a wake candidate in its first 4 cycles, behind those of that class
-that have waited longer. Whichever result its head reads, the warp is
-therefore a wake candidate in its first cycle in the cycle after that write.
-A warp restarts at most as often as it has results outstanding, because it
-issues nothing while pending. When its head arrives first, while a result is
+that have waited longer. The warp gives up the place that an earlier write
+gave it, so it can rank behind a wake candidate that entered between the two
+writes, also when its head reads the earlier result. A warp restarts at most
+as often as it has results outstanding, because it issues nothing while
+pending. When its head arrives first, while a result is
 still outstanding, and waits on none of them, the warp
 becomes a barrier-release candidate in that cycle. From then on its head is
 judged as for any other warp.
@@ -1057,9 +1058,9 @@ The following bounds hold and are checked by assertions:
   those cycles only wake candidates that became candidates up to 3 cycles
   earlier, and older wake candidates that became candidates in the same
   cycle, rank ahead of it (section 9.1). For a warp without a head, the
-  write that its head reads counts as ending the wait, also when an earlier
-  write already made it a candidate, because each such write restarts it
-  (section 9.1).
+  bound runs from the last load or SFU write of the warp before its head
+  arrives, whichever result its head reads, because each such write restarts
+  it (section 9.1).
 
 The first two bounds hold when ``CTRL.ISSUE_EN`` stays 1 and neither the pipe
 of the head instruction nor, for an instruction bound for a collector, the
