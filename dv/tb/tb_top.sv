@@ -613,6 +613,10 @@ module tb
       .launch_valid (launch_valid),
       .launch_ready (launch_ready),
       .launch_wg    (launch_wg),
+      .launch_mask  (launch_mask),
+      .ic_req_valid (ic_req_valid),
+      .ic_req_ready (ic_req_ready),
+      .ic_req_warp  (ic_req_warp),
       .ic_rsp_valid (ic_rsp_valid),
       .ic_rsp_warp  (ic_rsp_warp),
       .done_valid   (done_valid),
@@ -647,7 +651,10 @@ module tb
       .apb_penable  (apb_penable),
       .apb_pwrite   (apb_pwrite),
       .apb_paddr    (apb_paddr),
+      .apb_pwdata   (apb_pwdata),
+      .apb_pstrb    (apb_pstrb),
       .apb_prdata   (apb_prdata),
+      .irq          (irq),
       .meet_errors  (meet_errors)
   );
 
@@ -1542,6 +1549,13 @@ module tb
       end
       "halt_parked_fetch": begin
         if (u_meet_monitor.halt_parked == 0) tb_fail("no load error halted a warp with a fetch parked");
+      end
+      "exit_error_meet": begin
+        if (u_meet_monitor.exit_error_same == 0) tb_fail("no load error met the EXIT of its warp");
+      end
+      "barrier_zero_launch": begin
+        if (u_meet_monitor.zero_launch_at_bar == 0)
+          tb_fail("no zero-mask launch met a warp of its group at the barrier");
       end
       "fault_pop_race": begin
         if (u_fault_service.pops_empty_push == 0)
