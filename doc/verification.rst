@@ -236,6 +236,12 @@ Test                         Var.     Seeds  Covers
 ``halt_parked_fetch``        A, B     2      Load errors halting warps with a fetch
                                              response parked, then new warps in
                                              their slots (section 3.5).
+``exit_error_meet``          A, B     1      Load errors landing before, at and after
+                                             the EXIT of their warp, one warp at a
+                                             time (section 13).
+``barrier_zero_launch``      A, B     1      Zero-mask launches completing a barrier
+                                             that two warps of their group wait at
+                                             (section 13).
 ===========================  =======  =====  ========================================
 
 The pool tests (``double_wake``, ``launch_half_choice``, ``aged_promotion``,
@@ -243,8 +249,8 @@ The pool tests (``double_wake``, ``launch_half_choice``, ``aged_promotion``,
 ``record_push_order``, ``quota_cap``, ``release_wake`` and ``random_stress``)
 fail when the situation they build never arose, because
 the rule they aim at was then not checked. The counts behind that decision are
-printed as ``POOL`` lines. The four meeting tests from ``fault_pop_race`` to
-``halt_parked_fetch`` fail in the same way, with their counts printed as
+printed as ``POOL`` lines. The six meeting tests from ``fault_pop_race`` to
+``barrier_zero_launch`` fail in the same way, with their counts printed as
 ``MEET`` lines. The following table gives the situation each of the newer
 tests must reach at least once.
 
@@ -288,6 +294,9 @@ Test                         Situation counted
                              cycle of the last arrival.
 ``halt_parked_fetch``        A load error that halts a warp with a fetch response
                              parked.
+``exit_error_meet``          A load error in the cycle its warp selects EXIT.
+``barrier_zero_launch``      A zero-mask launch while a warp of its group waits
+                             at the barrier.
 ===========================  ====================================================
 
 The collector and pipe state behind these counts is kept from the trace and
@@ -341,88 +350,190 @@ warp walks 64, 32 or 16 rows and the kernel is the same in all of them.
 ------------
 
 The following table names the tests and checks that reach each meeting of the
-Malvasia-WS Interface Specification, section 13, and two meetings of other
-sections. Where a meeting is reached but its outcome is not checked, the row
-says so.
+Malvasia-WS Interface Specification, section 13, in the order of that section.
+A cover point in parentheses is declared by the meeting monitor or a checker
+(section 6), and its count is printed in the ``MEET`` or ``POOL`` lines of
+each log. Where a meeting is reached but its outcome is not checked, or is not
+reached, the row says so and gives the reason.
 
 ====================================  ================================================
-Meeting                               Covered by
+Meeting                               Reached by, and check
 ====================================  ================================================
-Fault push and ``FAULT_POP`` write    ``fault_pop_race``, ``record_push_order``, the
-                                      queue shadow, the ``fq`` proof
-Several warps ready to push a record  ``record_push_order``, record order check
-``CTRL`` write and the self-clear of  ``apb_regs``
-``CNT_CLEAR``
-``CNT_CLEAR`` and a counter           ``apb_regs``, counter timing
-increment
-``CNT_CLEAR`` and ``CNT_FREEZE``      ``apb_regs``
-together
-``CTRL`` write and a selection, a     ``issue_enable`` (``a_issue_blocked``),
-counted event or ``irq``              ``apb_regs`` counter timing, the ``irq`` check
-                                      in every test
-APB write to a counter and its        ``apb_regs``, counter timing
-increment
-Counter ``LO`` read and an increment  ``apb_regs``, counter timing. The carry into
-                                      ``HI`` needs 2^32 cycles and is not reached.
 Register read and a hardware update   ``fault_pop_race`` and the background reads of
                                       the random tests, for ``STATUS``, the head
                                       record and ``WARP_ACTIVE``. The other
                                       ``WARP_*`` registers are not checked to the
                                       cycle.
-Launch and the drain or record push   ``record_push_order``
+``CTRL`` write and a selection, a     ``issue_enable`` (``a_issue_blocked``),
+counted event or ``irq``              ``apb_regs`` counter timing, the ``irq`` check
+                                      in every test
+``CTRL`` write with ``CNT_CLEAR``     ``apb_regs``. The monitor checks that bit 3 of
+set and a later read of ``CTRL``      every ``CTRL`` read is 0.
+``CNT_CLEAR`` and a counter           ``apb_regs``, counter timing
+increment
+``CNT_CLEAR`` and ``CNT_FREEZE``      ``apb_regs``
+together
+``CNT_CLEAR`` and a hold register     Not reached. No test reads ``HI`` between a
+                                      clear and the next ``LO`` read, and the held
+                                      bits stay 0 below 2^32 events, so a kept and a
+                                      cleared hold register would read alike.
+APB write to a counter and its        ``apb_regs``, counter timing
+increment
+Counter ``LO`` read and an increment  ``apb_regs``, counter timing. The carry into
+                                      ``HI`` needs 2^32 cycles and is not reached.
+Fault push and ``FAULT_POP`` write    ``fault_pop_race``, ``record_push_order``, the
+                                      queue shadow, the ``fq`` proof
+Several warps ready to push a record  ``record_push_order``, record order check
+Push into an empty queue and          Every test with a fault (``c_push_empty_irq``).
+``IRQ_EN`` set                        The monitor checks ``irq`` low one cycle and
+                                      high two cycles after the push.
+``FAULT_POP`` of the last record and  Every test with a fault (``c_pop_last_irq``).
+``IRQ_EN`` set                        The monitor checks ``irq`` high one cycle and
+                                      low two cycles after the pop.
+Launch and the drain or record push   ``record_push_order``, ``halt_parked_fetch``
 of a slot                             (``c_launch_freed_slot``), launch and record
                                       check. A drain without a record is seen only
                                       through the launch slot bounds.
-Launch and the completion of one      ``random_mix``, ``exit_loads_outstanding``,
+Two launches in consecutive cycles    Every test, launch slot check
+Launch and the completion of one      ``exit_loads_outstanding``,
 index                                 ``barrier_finish_meet``
                                       (``c_reuse_after_done``), with ranks checked by
                                       the model
-Two launches in consecutive cycles    Every test, launch slot check
+Launch, arrival, finish and freed     ``barrier_zero_launch``, ``random_stress``
+slots of one workgroup                (``c_launch_at_barrier``), counted as a launch
+                                      while a warp of its group selects BAR or EXIT
+                                      or waits at the barrier. The counting cycle is
+                                      not on the trace. The release is checked
+                                      through the model and the watchdogs.
 Several workgroups complete           Random tests. The model checks each completion,
                                       not the order of the offers.
-Two or more results for one bank      ``bank_collision``, the random tests
-                                      (``c_alu_long_one_bank``), ``a_write_bound``
-Two results for one register          ``accumulate_chain``
-Write of a register or predicate and  ``dep_pair``, ``cmp_guard``
-a reader                              (``c_compare_then_guard``),
-                                      ``forward_full_partial``
-Bank read and write on one row        The register file assertion in every test
-Write-back and four collector reads   ``bank_collision``
-on one bank
-Two collectors allocated in one       ``perf_conv`` in variant B
-cycle
-Both schedulers offer to the SFU or   Random tests in variant B, not counted. The
-LSU                                   order between the schedulers is not checked.
-Both schedulers want the last load    ``tag_reserve_both``, tag reservation check
-tag, or claim the reservation
-Barrier release and a fault of a      ``barrier_finish_meet`` (``c_error_at_release``)
-waiting warp
+Completion transfer and the           ``smoke`` in variant B, random tests
+completion of another workgroup       (``c_offer_after_transfer``). The monitor
+                                      checks that the offer after a transfer names
+                                      another index. Which workgroups were complete
+                                      is not visible, so the choice is not checked.
 Arrival of one warp and finish of     ``barrier_finish_meet`` (``c_bar_meets_exit``,
 another                               ``c_bar_meets_fault``). Variant A selects the
                                       two a cycle apart, and the counting cycle is not
                                       on the trace.
-Load error and exit of the same warp  ``load_error_after_exit``
-Load error of a warp that holds a     ``load_error_after_exit``, ``fault_load_meet``
-record
-Load error and a selection of the     ``fault_load_meet``, not counted
-same warp
-Load error and a precise fault of     ``fault_load_meet`` (``c_fault_meets_error``)
-the same warp
-Load response and a load selection    ``tags_exhausted``, the ``ldtag`` proof
+Barrier release and a load error of   ``barrier_finish_meet`` (``c_error_at_release``)
+a waiting warp
+Load error and exit of the same warp  ``exit_error_meet`` in one cycle,
+                                      ``load_error_after_exit`` after the exit
+                                      (``c_load_error_after_exit``). The monitor
+                                      checks that a record of the warp is pushed
+                                      before its slot takes a new launch.
+Load error of a warp that holds a     ``load_error_after_exit``, ``fault_load_meet``,
+record                                with the records checked by the model
+Load error and a selection of the     ``fault_load_meet``, ``exit_error_meet``. The
+same warp                             monitor checks that the warp selects nothing
+                                      after the response cycle.
+Load error and a precise fault of     ``fault_load_meet`` (``c_fault_meets_error``).
+the same warp                         The monitor checks ``more`` in the record.
+Load result and the exit of its warp  Random tests (``c_load_result_at_exit``). The
+                                      monitor checks that the result is written
+                                      before the slot takes a new launch.
+Taken branch and an outstanding       Does not happen. ``a_redirect_no_fetch``
+fetch                                 checks it, and the monitor checks every taken
+                                      branch against the fetch transfers and
+                                      responses of its warp (``cmp_guard``,
+                                      ``divergent_fault``, ``park_full_drop``,
+                                      random tests).
+Both schedulers issue a warp that     Tests of variant B, counted as a fetch request
+fetch can choose                      for one of the two warps in the next cycle.
+                                      Whether both could be chosen is not visible,
+                                      so the alternation is not checked.
+Fetch response and the issue that     Every test (``c_response_parked_by_issue``).
+empties its warp's buffer             The monitor checks that the warp selects again
+                                      no earlier than two cycles after the response.
+                                      Without the meeting one cycle is seen.
+Parked response and a new response    ``park_full_drop``, not counted. The park slots
+                                      are not visible at the ports.
+Two parked responses that can both    Not reached as far as can be seen. The park
+be written                            slots are not visible, and ``c_rsp_dropped`` of
+                                      the fetch checker shows only that both filled.
+Fetch response and a load error of    ``barrier_finish_meet``, ``fault_load_meet``,
+its warp                              ``random_faults``, counted by the monitor, which
+                                      checks that the warp selects nothing after the
+                                      response cycle of the error.
 Two wakes in one cycle                ``double_wake``
 Wake, barrier-release and launch      ``aged_promotion``, ``wake_vs_aged``,
 candidates                            ``release_wake``
-Taken branch and an outstanding       ``park_full_drop``, ``fetch_error``
-fetch
-Both schedulers issue a warp that     Tests of variant B. The alternation is not
-fetch can choose                      checked.
-Parked response and a new response    ``park_full_drop``
-Push into an empty queue and          The ``irq`` check in every test
-``IRQ_EN``
-Load error with a fetch response      ``halt_parked_fetch`` (``c_halt_parked_fetch``)
-parked (section 3.5)
-Load result in the cycle of the       Random tests (``c_load_result_at_exit``)
-warp's exit (section 7.3)
+Demotion and promotion in one cycle   ``all_demoted``, ``park_full_drop``, random
+                                      tests (``c_demote_and_promote``). The monitor
+                                      checks that a scheduler with all 8 slots
+                                      active admits no warp in the next cycle.
+Launch and a waiting candidate of     Random tests (``c_launch_behind_candidate``).
+the same scheduler                    The monitor checks that the launched warp is
+                                      not active in the next cycle.
+Selection and demotion of the same    Random tests (``c_select_and_demote``). The
+warp                                  monitor checks that a warp leaving the active
+                                      pool in the cycle after its selection was
+                                      selected for an elided instruction.
+Selections of both schedulers         Tests of variant B (``c_both_schedulers_select``),
+                                      with a check that the warps differ. Load tags
+                                      are checked by the tag rule of the protocol
+                                      checker.
+Write of a register or predicate and  ``dep_pair``, ``cmp_guard``
+the selection of a reader             (``c_compare_then_guard``),
+                                      ``forward_full_partial``, every test
+                                      (``c_reader_after_write``). The monitor checks
+                                      that no reader or guarded instruction is
+                                      selected in the cycle its only pending write
+                                      lands.
+Selection of a writer and the write   ``accumulate_chain``, random tests
+of the same register                  (``c_writer_with_write_pending``). The monitor
+                                      checks that no writer is selected in the cycle
+                                      its destination is written, and that a writer
+                                      selected with its destination pending is an
+                                      ALU instruction that reads it behind one ALU
+                                      writer.
+Two results for one register          ``accumulate_chain`` (``c_two_writes_pending``),
+                                      with the writes checked in selection order
+Predicate merges of both ALU ports    Random tests of variant B
+                                      (``c_both_ports_merge``), with a check that the
+                                      warps differ
+Several collector reads on one bank   Not counted. Bank reads are not visible at the
+                                      ports or the trace. ``bank_collision`` and
+                                      ``bank_bound_alu`` build it, and the ``opc``
+                                      proof covers the grants.
+Write-back and four collector reads   ``bank_collision``, not counted, because the
+on one bank                           reads are not visible
+Bank read and write on one row        The register file assertion in every test
+Two collectors allocated in one       Tests of variant B, counted with the selections
+cycle                                 of both schedulers. The alternating bit is not
+                                      visible.
+Dispatch of a collector and an        Every test (``c_dispatch_and_allocate``). The
+allocation                            monitor keeps the collectors from the issue
+                                      trace and the request ports, and checks that
+                                      the allocations of a cycle fit into the
+                                      collectors free at its start.
+Several complete collectors for one   Every test, counted when a request leaves while
+pipe                                  another instruction for its pipe is held.
+                                      Completeness is not visible. The monitor checks
+                                      that each warp reaches its pipes in selection
+                                      order.
+Both schedulers offer to the SFU or   Random tests of variant B
+LSU                                   (``c_shared_pipe_offer``), counted when work of
+                                      the other scheduler waits for the pipe. The
+                                      order between the schedulers is not checked.
+Request transfer and the next         Every test (``c_back_to_back_requests``), on
+instruction for the same pipe         the ALU and LSU ports. The SFU takes one
+                                      request every 4 cycles.
+Bank write of a result and dispatch   Not counted. The result buffers are not
+to the same result buffer             visible. The buffer proof shows that an ALU
+                                      result always finds its entry reserved and
+                                      empty (section 9.2).
+Two or more results for one bank      ``bank_collision``, the random tests
+                                      (``c_alu_long_one_bank``), ``a_write_bound``
+Load response and a load selection    ``tags_exhausted``, the ``ldtag`` proof. The
+                                      monitor counts load requests in a response
+                                      cycle (``c_load_tag_meet``), and the protocol
+                                      checker refuses a tag in use.
+Both schedulers want the last load    ``tag_reserve_both``, tag reservation check
+tag
+Both schedulers claim the load tag    ``tag_reserve_both``, tag reservation check
+reservation
 ====================================  ================================================
 
 5. Checkers
@@ -489,7 +600,8 @@ Meetings                            No launch takes a slot in the cycle its
                                     fault met a load error of its warp has
                                     ``more`` set. Every read of ``WARP_ACTIVE``
                                     equals ``warp_active`` of the trace in its
-                                    access cycle.
+                                    access cycle. The other checks of the
+                                    meeting monitor are given in section 4.1.
 First cycle after reset             Launch, ``sfu_rsp_ready`` and
                                     ``lsu_rsp_ready`` are taken.
 Watchdogs                           ``max_cycles`` and ``idle_limit``.
@@ -646,7 +758,45 @@ Cover property                   Event
                                  response parked.
 ``c_alu_long_one_bank``          An ALU result and an SFU or load result for one
                                  bank in one cycle.
+``c_push_empty_irq``             A push into the empty queue with ``IRQ_EN`` set.
+``c_pop_last_irq``               A pop of the last record with ``IRQ_EN`` set and
+                                 no push in its cycle.
+``c_launch_at_barrier``          A launch while another warp of its workgroup
+                                 selects BAR or EXIT or waits at the barrier.
+``c_offer_after_transfer``       A completion offer in the cycle after a transfer.
+``c_load_error_after_exit``      A load error in or after the cycle of its
+                                 warp's EXIT.
+``c_response_parked_by_issue``   A fetch response in a cycle in which its warp
+                                 issues.
+``c_demote_and_promote``         A warp leaves and another enters the active
+                                 pool of one scheduler between two cycles.
+``c_launch_behind_candidate``    A launch while a promotion candidate of its
+                                 scheduler waits.
+``c_select_and_demote``          A warp leaves the active pool in the cycle after
+                                 its selection.
+``c_both_schedulers_select``     Both schedulers select in one cycle (variant B).
+``c_both_ports_merge``           Both ALU ports merge a predicate in one cycle
+                                 (variant B).
+``c_reader_after_write``         A reader selected in the cycle after the write
+                                 that released its source.
+``c_writer_with_write_pending``  A writer selected while its destination waits
+                                 for a write.
+``c_two_writes_pending``         A register written while another write of it is
+                                 outstanding.
+``c_dispatch_and_allocate``      A collector allocation in a cycle in which its
+                                 scheduler loads a dispatch register.
+``c_back_to_back_requests``      A new ALU or LSU request in the cycle after a
+                                 transfer on that port.
+``c_shared_pipe_offer``          An SFU or LSU request while the other scheduler
+                                 holds work for that pipe (variant B).
+``c_load_tag_meet``              A load request transfer in the cycle of a load
+                                 response.
 ===============================  =================================================
+
+The monitor keeps its own view of the collectors, as the pool checker does: an
+instruction holds a collector from its issue event until its warp and PC first
+show on the request port of its pipe. It keeps, per register, the selected
+writers whose write has not been seen, and drops a failed load from that list.
 
 7. Performance Measurement
 ==========================
