@@ -407,11 +407,12 @@ slots of one workgroup                (``c_launch_at_barrier``), counted as a la
                                       through the model and the watchdogs.
 Several workgroups complete           Random tests. The model checks each completion,
                                       not the order of the offers.
-Completion transfer and the           ``smoke`` in variant B, random tests
-completion of another workgroup       (``c_offer_after_transfer``). The monitor
-                                      checks that the offer after a transfer names
-                                      another index. Which workgroups were complete
-                                      is not visible, so the choice is not checked.
+Completion transfer and the           ``smoke`` and ``cmp_guard`` in variant B,
+completion of another workgroup       ``random_faults`` (``c_offer_after_transfer``).
+                                      The monitor checks that the offer after a
+                                      transfer names another index. Which workgroups
+                                      were complete is not visible, so the choice is
+                                      not checked.
 Arrival of one warp and finish of     ``barrier_finish_meet`` (``c_bar_meets_exit``,
 another                               ``c_bar_meets_fault``). Variant A selects the
                                       two a cycle apart, and the counting cycle is not
