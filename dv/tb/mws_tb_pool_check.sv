@@ -16,6 +16,12 @@ module mws_tb_pool_check
     input  logic                                 done_valid,
     input  logic                                 done_ready,
     input  logic                [      WG_W-1:0] done_wg,
+    input  logic                                 ic_req_valid,
+    input  logic                                 ic_req_ready,
+    input  logic                [      PC_W-1:0] ic_req_addr,
+    input  logic                [    WARP_W-1:0] ic_req_warp,
+    input  logic                                 ic_rsp_valid,
+    input  logic                [    WARP_W-1:0] ic_rsp_warp,
     input  logic                [ NUM_SCHED-1:0] alu_req_valid,
     input  logic                [ NUM_SCHED-1:0] alu_req_ready,
     input  logic [NUM_SCHED-1:0][    WARP_W-1:0] alu_req_warp,
@@ -50,6 +56,11 @@ module mws_tb_pool_check
   // lead the scheduler's own age count by a cycle, so both sides get margin.
   localparam int unsigned AGE_MARGIN = 2;
   localparam int unsigned AGED_SLACK = 3;
+
+  localparam int unsigned PARK_SLOTS = 2;
+  localparam longint      NEVER      = 64'h7FFF_FFFF_FFFF_FFFF;
+  localparam int unsigned NO_REQUEST = 1;
+  localparam int unsigned MAX_VIEWS  = 32;
 
   // A record is ready to push once its warp has drained. Zero-mask launches
   // and failed loads with nothing else outstanding drain well inside this.
@@ -145,6 +156,16 @@ module mws_tb_pool_check
     return (NUM_SCHED > 1) ? warp % NUM_SCHED : 0;
   endfunction
 
+  function automatic int unsigned next_pc(int unsigned pc, int unsigned step);
+    return (pc + step) % (1 << PC_W);
+  endfunction
+
+  // The PC register after a response is written: both words of the pair from
+  // an even PC, the upper one only from an odd PC
+  function automatic int unsigned pair_end(int unsigned pc);
+    return next_pc(pc | 1, 1);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Per-warp shadow
   // ---------------------------------------------------------------------------
@@ -177,10 +198,51 @@ module mws_tb_pool_check
   longint      last_release    [NUM_SCHED];
   int unsigned release_size    [NUM_SCHED];
 
+  // Fetch shadow: the PC register moves only when a response is written into
+  // the buffer, so the buffer is empty while it equals the head PC. Which
+  // parked response is written first, and when a stopped warp's parked
+  // response is discarded, are not specified, so the shadow keeps every view
+  // of the park slots that the ports allow. A view also holds the responses
+  // it has written that not all views have, with the cycles of the write.
+  int unsigned        fetch_pc     [NUM_WARPS];
+  int unsigned        request_addr [NUM_WARPS];
+  bit                 response_due [NUM_WARPS];
+  int unsigned        view_count;
+  bit [NUM_WARPS-1:0] view_parked  [MAX_VIEWS];
+  bit [NUM_WARPS-1:0] view_written [MAX_VIEWS];
+  longint             view_first   [MAX_VIEWS][NUM_WARPS];
+  longint             view_last    [MAX_VIEWS][NUM_WARPS];
+  int unsigned        next_count;
+  bit [NUM_WARPS-1:0] next_parked  [MAX_VIEWS];
+  bit [NUM_WARPS-1:0] next_written [MAX_VIEWS];
+  longint             next_first   [MAX_VIEWS][NUM_WARPS];
+  longint             next_last    [MAX_VIEWS][NUM_WARPS];
+  longint             work_first   [NUM_WARPS];
+  longint             work_last    [NUM_WARPS];
+  longint             settled_first[NUM_WARPS];
+
+  // Past the view limit the shadow keeps only, per warp, the first cycle in
+  // which a response that came may have been written, until each such
+  // response is settled by a request or an issue of its warp
+  bit                 views_lost;
+  bit                 view_overflow;
+  longint             due_from     [NUM_WARPS];
+
+  // Predicates and launch mask, for the guard mask of a head
+  bit [NUM_LANES-1:0] predicate[NUM_WARPS][NUM_PREGS];
+  bit [NUM_LANES-1:0] warp_mask[NUM_WARPS];
+
+  // Candidate age if the restart of a candidate without a head did happen,
+  // where the testbench cannot tell whether the head had arrived
+  int unsigned least_age       [NUM_WARPS];
+  int unsigned previous_least  [NUM_WARPS];
+
   // Armed wake bounds
   bit          wake_armed      [NUM_WARPS];
   bit          wake_applies    [NUM_WARPS];
   int unsigned wake_start      [NUM_WARPS];
+  bit          wake_restarted  [NUM_WARPS];
+  bit          wake_launch_aged[NUM_WARPS];
 
   // Instructions selected and not yet in a dispatch register, so in a
   // collector, as seen from the issue trace and the pipe request ports
@@ -266,6 +328,11 @@ module mws_tb_pool_check
   int unsigned longest_exhausted_run;
   int unsigned stall_launches;
   int unsigned lsu_low_run;
+  int unsigned restarts;
+  int unsigned restarts_unsure;
+  int unsigned views_most;
+  int unsigned lost_cycles;
+  int unsigned restart_wakes_aged;
 
   // Single-cycle cover strobes
   logic cover_double_wake_barrier;
@@ -283,6 +350,98 @@ module mws_tb_pool_check
     errors++;
     $display("ERROR pool: %s at cycle %0d", message, cycle);
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Fetch shadow views
+  // ---------------------------------------------------------------------------
+  task automatic forget_fetch(int unsigned w);
+    request_addr[w] = NO_REQUEST;
+    response_due[w] = 1'b0;
+    for (int v = 0; v < view_count; v++) begin
+      view_parked[v][w]  = 1'b0;
+      view_written[v][w] = 1'b0;
+    end
+  endtask
+
+  // Views with the same slots and writes merge, and their write cycles widen
+  task automatic add_view(bit [NUM_WARPS-1:0] parked, bit [NUM_WARPS-1:0] written);
+    for (int v = 0; v < next_count; v++) begin
+      if (next_parked[v] != parked || next_written[v] != written) continue;
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        if (!written[w]) continue;
+        if (work_first[w] < next_first[v][w]) next_first[v][w] = work_first[w];
+        if (work_last[w] > next_last[v][w]) next_last[v][w] = work_last[w];
+      end
+      return;
+    end
+    if (next_count == MAX_VIEWS) begin
+      view_overflow = 1'b1;
+      return;
+    end
+    next_parked[next_count]  = parked;
+    next_written[next_count] = written;
+    foreach (work_first[w]) begin
+      next_first[next_count][w] = work_first[w];
+      next_last[next_count][w]  = work_last[w];
+    end
+    next_count++;
+  endtask
+
+  task automatic take_next_views();
+    view_count = next_count;
+    for (int v = 0; v < next_count; v++) begin
+      view_parked[v]  = next_parked[v];
+      view_written[v] = next_written[v];
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        view_first[v][w] = next_first[v][w];
+        view_last[v][w]  = next_last[v][w];
+      end
+    end
+    if (view_count > views_most) views_most = view_count;
+  endtask
+
+  // Keep the views in which warp w's response was written (written = 1) or
+  // neither written nor parked (written = 0). Found is 0 when none is left.
+  task automatic keep_views(int unsigned w, bit written, output bit found);
+    found      = 1'b0;
+    next_count = 0;
+    for (int v = 0; v < view_count; v++) begin
+      if (written ? !view_written[v][w] : view_written[v][w] || view_parked[v][w]) continue;
+      foreach (work_first[x]) begin
+        work_first[x] = view_first[v][x];
+        work_last[x]  = view_last[v][x];
+      end
+      add_view(view_parked[v], view_written[v]);
+    end
+    if (next_count == 0) return;
+    take_next_views();
+    found = 1'b1;
+  endtask
+
+  // A response written in every view moves the PC register, and one neither
+  // written nor parked in any view was dropped
+  task automatic settle_fetch(int unsigned w);
+    bit all_written;
+    bit any_held;
+    if (!response_due[w]) return;
+    all_written = 1'b1;
+    any_held    = 1'b0;
+    for (int v = 0; v < view_count; v++) begin
+      if (!view_written[v][w]) all_written = 1'b0;
+      if (view_written[v][w] || view_parked[v][w]) any_held = 1'b1;
+    end
+    if (all_written) begin
+      settled_first[w] = NEVER;
+      for (int v = 0; v < view_count; v++) begin
+        if (view_first[v][w] < settled_first[w]) settled_first[w] = view_first[v][w];
+      end
+      fetch_pc[w]     = pair_end(fetch_pc[w]);
+      response_due[w] = 1'b0;
+      for (int v = 0; v < view_count; v++) view_written[v][w] = 1'b0;
+    end else if (!any_held) begin
+      response_due[w] = 1'b0;
+    end
+  endtask
 
   task automatic clear_warp(int unsigned w);
     launched[w]         = 1'b0;
@@ -310,11 +469,19 @@ module mws_tb_pool_check
     wake_class[w]       = 1'b0;
     head_waited[w]      = '0;
     barrier_left[w]     = 1'b0;
+    forget_fetch(w);
+    least_age[w]        = 0;
+    warp_mask[w]        = '0;
+    for (int p = 0; p < NUM_PREGS; p++) predicate[w][p] = '0;
     held[w].delete();
     foreach (writes_pending[w][r]) writes_pending[w][r] = 0;
   endtask
 
   task automatic clear_all();
+    views_lost      = 1'b0;
+    view_count      = 1;
+    view_parked[0]  = '0;
+    view_written[0] = '0;
     for (int w = 0; w < NUM_WARPS; w++) clear_warp(w);
     tags_in_use  = 0;
     tag_holder   = -1;
@@ -384,6 +551,12 @@ module mws_tb_pool_check
     sfu_was_stalled       = 1'b0;
     lsu_was_stalled       = 1'b0;
     foreach (previous_age[w]) previous_age[w] = 0;
+    foreach (previous_least[w]) previous_least[w] = 0;
+    restarts              = 0;
+    restarts_unsure       = 0;
+    views_most            = 1;
+    lost_cycles           = 0;
+    restart_wakes_aged    = 0;
     clear_all();
   end
 
@@ -402,6 +575,34 @@ module mws_tb_pool_check
       if (d.reads[k] && int'(d.src[k]) == r) return 1'b1;
     end
     return d.writes_vector && int'(d.dst) == r;
+  endfunction
+
+  function automatic bit [NUM_LANES-1:0] guard_mask(int unsigned w, decoded_t d);
+    bit [NUM_LANES-1:0] mask;
+    mask = d.guarded ? predicate[w][d.guard_pred] : '1;
+    if (d.guarded && d.guard_negated) mask = ~mask;
+    return mask & warp_mask[w];
+  endfunction
+
+  // A non-control head with a zero guard mask is elided. Its guard predicate
+  // has no pending write once the warp is dependency-ready, so the mask is
+  // final then.
+  function automatic bit head_elided(int unsigned w);
+    decoded_t head;
+    head = decode_at(head_pc[w]);
+    return head.legal && !head.control && guard_mask(w, head) == '0;
+  endfunction
+
+  // A head that faults when selected, after which the block discards the
+  // warp's fetch responses at a time the ports do not show
+  function automatic bit head_may_fault(int unsigned w);
+    decoded_t           head;
+    bit [NUM_LANES-1:0] mask;
+    head = decode_at(head_pc[w]);
+    if (!head.legal || mws_imem_error(int'(head_pc[w] & ~32'd1)) != 0) return 1'b1;
+    if (!head.control || head.opcode == OP_NOP) return 1'b0;
+    mask = guard_mask(w, head);
+    return mask != '0 && mask != warp_mask[w];
   endfunction
 
   function automatic int unsigned free_slots(int unsigned s);
@@ -429,7 +630,9 @@ module mws_tb_pool_check
     count = 0;
     for (int x = 0; x < NUM_WARPS; x++) begin
       if (x == w || scheduler_of(x) != scheduler_of(w) || !is_candidate(x)) continue;
-      if (fresh_wake(x, candidate_age[x]) && candidate_age[x] + 1 >= candidate_age[w]) count++;
+      if (fresh_wake(x, least_age[x]) && least_age[x] + 1 >= least_age[w] ||
+          fresh_wake(x, candidate_age[x]) && candidate_age[x] + 1 >= least_age[w])
+        count++;
     end
     return count;
   endfunction
@@ -605,6 +808,15 @@ module mws_tb_pool_check
     return best;
   endfunction
 
+  function automatic bit aged_launch_waiting(int unsigned s);
+    for (int x = 0; x < NUM_WARPS; x++) begin
+      if (scheduler_of(x) == s && is_candidate(x) && from_launch[x] &&
+          least_age[x] + AGE_MARGIN >= PROMOTE_AGE_LIMIT)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit aged_waiting(int unsigned s);
     for (int x = 0; x < NUM_WARPS; x++) begin
       if (scheduler_of(x) == s && is_candidate(x) && candidate_age[x] + AGE_MARGIN >= PROMOTE_AGE_LIMIT)
@@ -621,7 +833,7 @@ module mws_tb_pool_check
 
   function automatic bit fresh_wake_waiting(int unsigned s);
     for (int x = 0; x < NUM_WARPS; x++) begin
-      if (scheduler_of(x) == s && previous_candidate[x] && fresh_wake(x, previous_age[x]))
+      if (scheduler_of(x) == s && previous_candidate[x] && fresh_wake(x, previous_least[x]))
         return 1'b1;
     end
     return 1'b0;
@@ -638,6 +850,10 @@ module mws_tb_pool_check
     bit          issued_now [NUM_WARPS];
     bit          [NUM_VREGS-1:0] long_written [NUM_WARPS];
     bit          head_waits   [NUM_WARPS];
+    bit          buffer_empty [NUM_WARPS];
+    bit          headless_sure [NUM_WARPS];
+    bit          headless_maybe[NUM_WARPS];
+    bit          long_landed  [NUM_WARPS];
     int          top        [NUM_SCHED];
     int          claimant   [NUM_SCHED];
     int          holder_now;
@@ -671,11 +887,175 @@ module mws_tb_pool_check
         released[w]     = 1'b0;
         long_written[w] = '0;
         head_waits[w]   = live[w] && uses_long(w, decode_at(head_pc[w]));
+        buffer_empty[w] = fetch_pc[w] == head_pc[w];
+        headless_sure[w]  = 1'b0;
+        headless_maybe[w] = 1'b0;
+        long_landed[w]  = 1'b0;
       end
       for (int s = 0; s < NUM_SCHED; s++) begin
         wakes_sfu[s]  = 0;
         wakes_load[s] = 0;
         if (trace.issue_valid[s]) issued_now[trace.issue_warp[s]] = 1'b1;
+      end
+
+      // -----------------------------------------------------------------------
+      // Fetch shadow
+      // -----------------------------------------------------------------------
+      // One response is written into the buffers per cycle. A parked response
+      // is written in the first cycle its buffer is empty and goes ahead of a
+      // new one, which then parks in the slot it leaves. A response that has
+      // to wait with both slots taken is dropped. The parked response of a
+      // warp that stopped, or whose head may have faulted, may be discarded
+      // in any cycle, and so may a new response of such a warp.
+      begin
+        bit [NUM_WARPS-1:0] alive;
+        bit [NUM_WARPS-1:0] doubtful;
+        bit [NUM_WARPS-1:0] empty;
+        int                 arriving;
+
+        alive    = '0;
+        doubtful = '0;
+        empty    = '0;
+        for (int w = 0; w < NUM_WARPS; w++) begin
+          alive[w]    = live[w];
+          doubtful[w] = !live[w] || head_may_fault(w);
+          empty[w]    = buffer_empty[w];
+        end
+        arriving = -1;
+        if (ic_rsp_valid && live[ic_rsp_warp] &&
+            request_addr[ic_rsp_warp] == (fetch_pc[ic_rsp_warp] & ~32'd1)) begin
+          arriving = int'(ic_rsp_warp);
+          response_due[arriving] = 1'b1;
+          due_from[arriving]     = buffer_empty[arriving] ? cycle : cycle + 1;
+        end
+
+        next_count    = 0;
+        view_overflow = 1'b0;
+        for (int v = 0; v < view_count && !views_lost; v++) begin
+          int                 dead[$];
+          dead.delete();
+          for (int w = 0; w < NUM_WARPS; w++) if (view_parked[v][w] && doubtful[w]) dead.push_back(w);
+          if (arriving >= 0 && (view_parked[v][arriving] || view_written[v][arriving])) continue;
+
+          for (int subset = 0; subset < (1 << dead.size()); subset++) begin
+            bit [NUM_WARPS-1:0] parked;
+            bit [NUM_WARPS-1:0] writable;
+            int                 choices[$];
+            parked = view_parked[v];
+            foreach (dead[i]) if (subset[i]) parked[dead[i]] = 1'b0;
+            writable = parked & alive & empty & ~view_written[v];
+            choices.delete();
+            for (int w = 0; w < NUM_WARPS; w++) if (writable[w]) choices.push_back(w);
+            if (choices.size() == 0) choices.push_back(-1);
+
+            foreach (choices[c]) begin
+              for (int discard = 0; discard < ((arriving >= 0 && doubtful[arriving]) ? 2 : 1); discard++) begin
+                bit [NUM_WARPS-1:0] slots;
+                bit [NUM_WARPS-1:0] written;
+                slots   = parked;
+                written = view_written[v];
+                foreach (work_first[w]) begin
+                  work_first[w] = view_first[v][w];
+                  work_last[w]  = view_last[v][w];
+                end
+                if (choices[c] >= 0) begin
+                  slots[choices[c]]      = 1'b0;
+                  written[choices[c]]    = 1'b1;
+                  work_first[choices[c]] = cycle;
+                  work_last[choices[c]]  = cycle;
+                end
+                if (arriving >= 0 && discard == 0) begin
+                  if (empty[arriving] && choices[c] < 0) begin
+                    written[arriving]    = 1'b1;
+                    work_first[arriving] = cycle;
+                    work_last[arriving]  = cycle;
+                  end else if ($countones(slots) < PARK_SLOTS) begin
+                    slots[arriving] = 1'b1;
+                  end
+                end
+                add_view(slots, written);
+              end
+            end
+          end
+        end
+        if (views_lost) begin
+          lost_cycles++;
+        end else if (view_overflow) begin
+          views_lost = 1'b1;
+        end else if (next_count == 0) begin
+          fail($sformatf("fetch response of warp %0d meets a response of it still held in the fetch shadow",
+                         arriving));
+          forget_fetch(arriving);
+        end else begin
+          take_next_views();
+        end
+
+        // A warp without a head restarts on a write only when no view has
+        // written its head before or in this cycle
+        for (int w = 0; w < NUM_WARPS; w++) begin
+          bit head_before;
+          bit head_now;
+          bit headless;
+          if (!buffer_empty[w]) continue;
+          if (views_lost) begin
+            headless_maybe[w] = response_due[w] && due_from[w] <= cycle;
+            headless_sure[w]  = !headless_maybe[w];
+            continue;
+          end
+          head_before = 1'b0;
+          head_now    = 1'b0;
+          headless    = 1'b0;
+          for (int v = 0; v < view_count; v++) begin
+            if (!view_written[v][w]) headless = 1'b1;
+            else if (view_last[v][w] >= cycle) head_now = 1'b1;
+            else head_before = 1'b1;
+          end
+          headless_sure[w]  = headless && !head_now && !head_before;
+          headless_maybe[w] = headless || head_now;
+        end
+        if (!views_lost) for (int w = 0; w < NUM_WARPS; w++) settle_fetch(w);
+
+        // A request shows the PC register, which settles the response before it
+        if (ic_req_valid && ic_req_ready && live[ic_req_warp]) begin
+          int unsigned q;
+          bit          found;
+          q = int'(ic_req_warp);
+          found = 1'b0;
+          if (views_lost) begin
+            found = ic_req_addr == (fetch_pc[q] & ~32'd1);
+            if (!found && response_due[q] && ic_req_addr == (pair_end(fetch_pc[q]) & ~32'd1)) begin
+              fetch_pc[q]      = pair_end(fetch_pc[q]);
+              settled_first[q] = due_from[q];
+              found            = 1'b1;
+            end
+          end else if (ic_req_addr == (fetch_pc[q] & ~32'd1)) begin
+            keep_views(q, 1'b0, found);
+          end else if (response_due[q] && ic_req_addr == (pair_end(fetch_pc[q]) & ~32'd1)) begin
+            keep_views(q, 1'b1, found);
+          end
+          if (!found) begin
+            fail($sformatf("fetch of warp %0d at 0x%06h, fetch shadow at 0x%06h%s", q, ic_req_addr,
+                           fetch_pc[q], response_due[q] ? " with a response held" : ""));
+            forget_fetch(q);
+            fetch_pc[q] = int'(ic_req_addr);
+          end
+          if (!views_lost) settle_fetch(q);
+          response_due[q] = 1'b0;
+          request_addr[q] = int'(ic_req_addr);
+        end
+
+        // The slots are known empty again once every response is settled
+        if (views_lost) begin
+          bit due;
+          due = 1'b0;
+          foreach (response_due[w]) if (response_due[w]) due = 1'b1;
+          if (!due) begin
+            views_lost      = 1'b0;
+            view_count      = 1;
+            view_parked[0]  = '0;
+            view_written[0] = '0;
+          end
+        end
       end
 
       // -----------------------------------------------------------------------
@@ -719,6 +1099,8 @@ module mws_tb_pool_check
           end
         end
         slot_was_free = active_before < ACTIVE_SLOTS;
+        if (oldest_aged >= 0 && previous_least[oldest_aged] < PROMOTE_AGE_LIMIT + AGE_MARGIN)
+          oldest_aged = -1;
 
         for (int x = 0; x < NUM_WARPS; x++) begin
           if (scheduler_of(x) != s) continue;
@@ -731,10 +1113,10 @@ module mws_tb_pool_check
               aged_barrier++;
               cover_aged_promotion = 1'b1;
             end
-          end else if (!fresh_wake(x, previous_age[x])) begin
+          end else if (!fresh_wake(x, previous_least[x])) begin
             for (int y = 0; y < NUM_WARPS; y++) begin
               if (scheduler_of(y) == s && previous_candidate[y] && !trace.warp_active[y] &&
-                  previous_age[y] >= PROMOTE_AGE_LIMIT + AGE_MARGIN) begin
+                  previous_least[y] >= PROMOTE_AGE_LIMIT + AGE_MARGIN) begin
                 fail($sformatf("%s candidate %0d promoted after %0d cycles while warp %0d waited %0d cycles as a candidate",
                                wake_class[x] ? "wake" : from_launch[x] ? "launch" : "barrier-release",
                                x, previous_age[x], y, previous_age[y]));
@@ -764,7 +1146,7 @@ module mws_tb_pool_check
           for (int x = 0; x < NUM_WARPS; x++) begin
             if (x == w || scheduler_of(x) != s) continue;
             if (!(trace.warp_active[x] && !previous_active[x] && previous_candidate[x])) continue;
-            if (fresh_wake(x, previous_age[x])) continue;
+            if (fresh_wake(x, previous_least[x])) continue;
             aged_passes[w]++;
             if (aged_passes[w] == aged_ahead[w] + 1) begin
               fail($sformatf("aged candidate %0d passed by %0d promotions, %0d candidates waited longer",
@@ -925,6 +1307,10 @@ module mws_tb_pool_check
             (trace.warp_active[w] || elapsed >= longint'(WAKE_BOUND))) begin
           release_wakes++;
         end
+        if (wake_applies[w] && wake_restarted[w] && wake_launch_aged[w] &&
+            (trace.warp_active[w] || elapsed >= longint'(WAKE_BOUND))) begin
+          restart_wakes_aged++;
+        end
         if (trace.warp_active[w]) begin
           if (wake_applies[w]) wake_checked++;
           if (wake_applies[w] && wake_aged_seen[w]) wake_aged_checked++;
@@ -944,6 +1330,7 @@ module mws_tb_pool_check
           ahead = ranked_ahead(w);
           if (free_slots(scheduler_of(w)) > ahead && ahead <= 1) wake_applies[w] = 1'b1;
           if (aged_waiting(scheduler_of(w))) wake_aged_seen[w] = 1'b1;
+          if (aged_launch_waiting(scheduler_of(w))) wake_launch_aged[w] = 1'b1;
         end
       end
 
@@ -1062,6 +1449,38 @@ module mws_tb_pool_check
           end
         end
 
+        // An issue from a buffer that was empty at the start of the cycle
+        // in the shadow settles its response as written before the cycle
+        if (buffer_empty[w]) begin
+          bit found;
+          found = 1'b0;
+          if (response_due[w] && views_lost) begin
+            found = due_from[w] < cycle;
+          end else if (response_due[w]) begin
+            keep_views(w, 1'b1, found);
+            if (found) begin
+              found = 1'b0;
+              for (int v = 0; v < view_count; v++) if (view_first[v][w] < cycle) found = 1'b1;
+            end
+          end else begin
+            found = fetch_pc[w] != head_pc[w] && settled_first[w] < cycle;
+          end
+          if (!found) begin
+            fail($sformatf("warp %0d issued pc 0x%06h with its buffer empty in the fetch shadow", w,
+                           trace.issue_pc[s]));
+          end
+          if (response_due[w] && views_lost) begin
+            fetch_pc[w]     = pair_end(fetch_pc[w]);
+            response_due[w] = 1'b0;
+          end else if (response_due[w]) begin
+            for (int v = 0; v < view_count; v++) view_written[v][w] = 1'b1;
+            settle_fetch(w);
+          end else if (fetch_pc[w] == head_pc[w]) begin
+            fetch_pc[w] = pair_end(fetch_pc[w]);
+          end
+          buffer_empty[w] = 1'b0;
+        end
+
         last_was_compare[w] = d.compare && !trace.issue_elided[s];
         last_compare_reg[w] = d.dst[2:0];
         from_launch[w]      = 1'b0;
@@ -1070,7 +1489,11 @@ module mws_tb_pool_check
         head_pc[w]          = (int'(trace.issue_pc[s]) + 1) % (1 << PC_W);
 
         if (!trace.issue_elided[s]) begin
-          if (d.opcode == OP_BRA) head_pc[w] = (int'(trace.issue_pc[s]) + d.imm) % (1 << PC_W);
+          if (d.opcode == OP_BRA) begin
+            head_pc[w]     = (int'(trace.issue_pc[s]) + d.imm) % (1 << PC_W);
+            fetch_pc[w]    = head_pc[w];
+            forget_fetch(w);
+          end
           if (d.opcode == OP_BAR) at_barrier[w] = 1'b1;
           if (d.opcode == OP_EXIT) begin
             live[w] = 1'b0;
@@ -1110,6 +1533,7 @@ module mws_tb_pool_check
         r        = int'(trace.vwrite_reg[b]);
         producer = decode_at(int'(trace.vwrite_pc[b]));
         if (writes_pending[w][r] > 0) writes_pending[w][r]--;
+        if (producer.sfu || producer.load) long_landed[w] = 1'b1;
         if (producer.alu && alu_out[w] > 0) alu_out[w]--;
         if (producer.sfu && sfu_out[w] > 0) sfu_out[w]--;
         if ((producer.sfu || producer.load) && long_pending[w][r] &&
@@ -1121,8 +1545,14 @@ module mws_tb_pool_check
         end
       end
       for (int s = 0; s < NUM_SCHED; s++) begin
-        if (trace.pwrite_valid[s] && alu_out[trace.pwrite_warp[s]] > 0)
-          alu_out[trace.pwrite_warp[s]]--;
+        int unsigned w;
+        int unsigned p;
+        if (!trace.pwrite_valid[s]) continue;
+        w = int'(trace.pwrite_warp[s]);
+        p = int'(trace.pwrite_reg[s]);
+        predicate[w][p] = predicate[w][p] & ~trace.pwrite_mask[s] |
+            trace.pwrite_data[s] & trace.pwrite_mask[s];
+        if (alu_out[w] > 0) alu_out[w]--;
       end
 
       // A write that clears the last long-latency operand of a pending warp's
@@ -1154,6 +1584,8 @@ module mws_tb_pool_check
         wake_armed[w]     = 1'b1;
         wake_applies[w]   = 1'b0;
         wake_aged_seen[w] = aged_waiting(scheduler_of(w));
+        wake_restarted[w]   = 1'b0;
+        wake_launch_aged[w] = aged_launch_waiting(scheduler_of(w));
         wake_start[w]     = int'(cycle);
         if (woken_sfu[w]) wakes_sfu[scheduler_of(w)]++;
         else wakes_load[scheduler_of(w)]++;
@@ -1230,6 +1662,8 @@ module mws_tb_pool_check
         launch_order[w] = launch_count++;
         slot_wg[w]      = int'(launch_wg);
         head_pc[w]      = int'(launch_pc);
+        fetch_pc[w]     = int'(launch_pc);
+        warp_mask[w]    = launch_mask;
         live[w]         = launch_mask != '0;
         record_due[w]   = launch_mask == '0;
         record_known[w] = launch_mask == '0;
@@ -1293,22 +1727,44 @@ module mws_tb_pool_check
       end
 
       for (int w = 0; w < NUM_WARPS; w++) begin
-        previous_age[w]  = candidate_age[w];
-        candidate_age[w] = is_candidate(w) ? candidate_age[w] + 1 : 0;
+        previous_age[w]   = candidate_age[w];
+        previous_least[w] = least_age[w];
+        candidate_age[w]  = is_candidate(w) ? candidate_age[w] + 1 : 0;
+        least_age[w]      = is_candidate(w) ? least_age[w] + 1 : 0;
         if (candidate_age[w] > longest_candidate) longest_candidate = candidate_age[w];
-        if (candidate_age[w] == 0) aged_tracked[w] = 1'b0;
       end
+
+      // A wake candidate without a head starts again as a fresh wake on each
+      // load or SFU write of it that lands before its head arrives. The
+      // specification does not order such a write against a head written in
+      // the same cycle, and the ports do not show which of two parked
+      // responses is written first or when a stopped warp's response is
+      // discarded. Where the views of the fetch shadow disagree, both outcomes
+      // are accepted, so only the least age takes the restart.
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        if (!long_landed[w] || !live[w] || !is_candidate(w) || !wake_class[w]) continue;
+        if (headless_sure[w]) begin
+          candidate_age[w] = 0;
+          least_age[w]     = 0;
+          if (previous_candidate[w]) restarts++;
+          if (previous_candidate[w] && wake_armed[w] && wake_start[w] == cycle) wake_restarted[w] = 1'b1;
+        end else if (headless_maybe[w]) begin
+          least_age[w] = 0;
+          if (previous_candidate[w]) restarts_unsure++;
+        end
+      end
+      for (int w = 0; w < NUM_WARPS; w++) if (least_age[w] == 0) aged_tracked[w] = 1'b0;
 
       // Candidates that waited longer when a candidate turns aged
       for (int w = 0; w < NUM_WARPS; w++) begin
-        if (candidate_age[w] != PROMOTE_AGE_LIMIT + AGE_MARGIN) continue;
+        if (least_age[w] != PROMOTE_AGE_LIMIT + AGE_MARGIN) continue;
         aged_tracked[w] = 1'b1;
         aged_passes[w]  = 0;
         aged_ahead[w]   = 0;
         aged_tracked_count++;
         for (int x = 0; x < NUM_WARPS; x++) begin
           if (x != w && scheduler_of(x) == scheduler_of(w) && is_candidate(x) &&
-              candidate_age[x] + AGE_MARGIN >= candidate_age[w]) begin
+              candidate_age[x] + AGE_MARGIN >= least_age[w]) begin
             aged_ahead[w]++;
           end
         end
@@ -1487,6 +1943,10 @@ module mws_tb_pool_check
              release_wakes);
     $display("POOL load warps at the top count passed by tag takes %0d, most takes in one wait %0d",
              full_load_waits, most_full_takes);
+    $display("POOL headless wake restarts %0d, with the head's arrival unknown %0d, most fetch shadow views %0d, cycles past them %0d",
+             restarts, restarts_unsure, views_most, lost_cycles);
+    $display("POOL wake bounds judged from a restarting write with an aged launch candidate waiting %0d",
+             restart_wakes_aged);
     $display("POOL saturated LSU %0d SFU %0d, tags exhausted %0d (longest %0d), launches in LSU stalls %0d",
              lsu_saturated_cycles, sfu_saturated_cycles, tags_exhausted_cycles,
              longest_exhausted_run, stall_launches);
