@@ -1380,7 +1380,7 @@ module mws_tb_pool_check
       for (int s = 0; s < NUM_SCHED; s++) begin
         claimant[s] = -1;
         if (top[s] >= 0 && top[s] != tag_holder && decode_at(head_pc[top[s]]).load &&
-            !tag_offered(s)) begin
+            !head_elided(top[s]) && !tag_offered(s)) begin
           claimant[s] = top[s];
         end
       end
