@@ -1468,6 +1468,10 @@ module tb
           tb_fail("no SFU and load wake in one cycle with barrier-release candidates waiting");
         if (u_pool_check.wake_checked == 0) tb_fail("no wake met the conditions of the bound");
       end
+      "elided_two_writes": begin
+        if (u_pool_check.restart_wakes_aged == 0)
+          tb_fail("no wake bound judged from a restarting write with an aged launch candidate waiting");
+      end
       "aged_promotion": begin
         if (u_pool_check.aged_barrier == 0)
           tb_fail("no barrier-release candidate reached the aged limit");
