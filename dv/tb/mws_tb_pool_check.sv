@@ -1018,30 +1018,32 @@ module mws_tb_pool_check
         // A request shows the PC register, which settles the response before it
         if (ic_req_valid && ic_req_ready && live[ic_req_warp]) begin
           int unsigned q;
+          int unsigned address;
           bit          found;
-          q = int'(ic_req_warp);
-          found = 1'b0;
+          q       = int'(ic_req_warp);
+          address = int'(ic_req_addr);
+          found   = 1'b0;
           if (views_lost) begin
-            found = ic_req_addr == (fetch_pc[q] & ~32'd1);
-            if (!found && response_due[q] && ic_req_addr == (pair_end(fetch_pc[q]) & ~32'd1)) begin
+            found = address == (fetch_pc[q] & ~32'd1);
+            if (!found && response_due[q] && address == (pair_end(fetch_pc[q]) & ~32'd1)) begin
               fetch_pc[q]      = pair_end(fetch_pc[q]);
               settled_first[q] = due_from[q];
               found            = 1'b1;
             end
-          end else if (ic_req_addr == (fetch_pc[q] & ~32'd1)) begin
+          end else if (address == (fetch_pc[q] & ~32'd1)) begin
             keep_views(q, 1'b0, found);
-          end else if (response_due[q] && ic_req_addr == (pair_end(fetch_pc[q]) & ~32'd1)) begin
+          end else if (response_due[q] && address == (pair_end(fetch_pc[q]) & ~32'd1)) begin
             keep_views(q, 1'b1, found);
           end
           if (!found) begin
-            fail($sformatf("fetch of warp %0d at 0x%06h, fetch shadow at 0x%06h%s", q, ic_req_addr,
+            fail($sformatf("fetch of warp %0d at 0x%06h, fetch shadow at 0x%06h%s", q, address,
                            fetch_pc[q], response_due[q] ? " with a response held" : ""));
             forget_fetch(q);
-            fetch_pc[q] = int'(ic_req_addr);
+            fetch_pc[q] = address;
           end
           if (!views_lost) settle_fetch(q);
           response_due[q] = 1'b0;
-          request_addr[q] = int'(ic_req_addr);
+          request_addr[q] = address;
         end
 
         // The slots are known empty again once every response is settled
@@ -1747,7 +1749,8 @@ module mws_tb_pool_check
           candidate_age[w] = 0;
           least_age[w]     = 0;
           if (previous_candidate[w]) restarts++;
-          if (previous_candidate[w] && wake_armed[w] && wake_start[w] == cycle) wake_restarted[w] = 1'b1;
+          if (previous_candidate[w] && wake_armed[w] && longint'(wake_start[w]) == cycle)
+            wake_restarted[w] = 1'b1;
         end else if (headless_maybe[w]) begin
           least_age[w] = 0;
           if (previous_candidate[w]) restarts_unsure++;
