@@ -387,11 +387,11 @@ test that covers it.
        cycles after the write goes to an aged launch candidate and the warp
        is not active 4 cycles after the write.
      - Medium
-     - Open. Restarting a headless candidate as a fresh wake candidate on
-       each landing write meets the wake bound, but the testbench, which
-       judges the architectural head, then counts the promotion as passing an
-       aged candidate. The testbench needs the same rule first.
-     - ``release_stale_wake`` (fails in variant A, seed 4)
+     - A wake candidate without a head restarts as a fresh wake candidate on
+       each load or SFU write that lands before its head arrives
+       (Interface Specification, sections 9.1 and 9.4). The testbench follows
+       the arrival of the head from the fetch ports and applies the same rule.
+     - ``release_stale_wake``, ``elided_two_writes``
 
 3. Cases That Held
 ==================

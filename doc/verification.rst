@@ -48,6 +48,23 @@ Component                    Role
                              cover points (section 6).
 ===========================  ====================================================
 
+The pool check follows each warp's instruction buffer from the fetch ports,
+because a wake candidate without a head restarts on each further load or SFU
+write only while its head has not arrived (Interface Specification, section
+9.1). The PC register moves only when a response is written into the buffer,
+and each request shows it. The check therefore keeps every arrangement of the
+two park slots that the ports allow, settles each response at the next request
+or issue of its warp, and fails when that request or issue fits none of them.
+The specification does not order a write against a head written in the same
+cycle, nor say which of two parked responses is written first or when the
+parked response of a stopped warp is discarded. Where these leave the arrival
+open, the check accepts the warp both restarted and not restarted. Beyond 32
+open arrangements it keeps only, per warp, the first cycle in which a response
+may have been written, until the response is settled. In the last run of the
+test list this happened only in ``fault_queue_full``, ``halt_parked_fetch``
+and ``random_faults`` (``make test``), where halted warps hold parked
+responses.
+
 A test runs one program to completion. The flow resets the block for 8
 cycles, clears the counters from the first cycle after reset, lets the
 dispatcher launch the whole list, waits for every completion and for the fault
@@ -236,12 +253,18 @@ Test                         Var.     Seeds  Covers
 ``halt_parked_fetch``        A, B     2      Load errors halting warps with a fetch
                                              response parked, then new warps in
                                              their slots (section 3.5).
+``elided_two_writes``        A, B     2      An elided head that reads a load demotes
+                                             its warp with an empty buffer while a
+                                             load and an RCP are outstanding. The
+                                             load its next instruction reads lands
+                                             second, with aged launch candidates
+                                             waiting (sections 9.1, 9.4).
 ===========================  =======  =====  ========================================
 
 The pool tests (``double_wake``, ``launch_half_choice``, ``aged_promotion``,
 ``starvation_intermittent``, the seven tests from ``lsu_stall_follower`` to
-``record_push_order``, ``quota_cap``, ``release_wake`` and ``random_stress``)
-fail when the situation they build never arose, because
+``record_push_order``, ``quota_cap``, ``release_wake``, ``elided_two_writes``
+and ``random_stress``) fail when the situation they build never arose, because
 the rule they aim at was then not checked. The counts behind that decision are
 printed as ``POOL`` lines. The four meeting tests from ``fault_pop_race`` to
 ``halt_parked_fetch`` fail in the same way, with their counts printed as
@@ -288,6 +311,9 @@ Test                         Situation counted
                              cycle of the last arrival.
 ``halt_parked_fetch``        A load error that halts a warp with a fetch response
                              parked.
+``elided_two_writes``        A wake bound judged from a write that restarted a
+                             wake candidate without a head, with an aged launch
+                             candidate waiting.
 ===========================  ====================================================
 
 The collector and pipe state behind these counts is kept from the trace and
