@@ -624,6 +624,12 @@ module tb
       .done_valid   (done_valid),
       .done_ready   (done_ready),
       .done_wg      (done_wg),
+      .ic_req_valid (ic_req_valid),
+      .ic_req_ready (ic_req_ready),
+      .ic_req_addr  (ic_req_addr),
+      .ic_req_warp  (ic_req_warp),
+      .ic_rsp_valid (ic_rsp_valid),
+      .ic_rsp_warp  (ic_rsp_warp),
       .alu_req_valid(alu_req_valid),
       .alu_req_ready(alu_req_ready),
       .alu_req_warp (alu_req_warp),
@@ -1533,6 +1539,10 @@ module tb
         if (u_pool_check.double_wakes_barrier == 0)
           tb_fail("no SFU and load wake in one cycle with barrier-release candidates waiting");
         if (u_pool_check.wake_checked == 0) tb_fail("no wake met the conditions of the bound");
+      end
+      "elided_two_writes": begin
+        if (u_pool_check.restart_wakes_aged == 0)
+          tb_fail("no wake bound judged from a restarting write with an aged launch candidate waiting");
       end
       "aged_promotion": begin
         if (u_pool_check.aged_barrier == 0)
