@@ -123,6 +123,7 @@ module tb_mws_pool
   bit          ref_long_seen[NUM_WARPS];
   bit          ref_head_prev[NUM_WARPS];
   bit          ref_unfetched[NUM_WARPS];
+  bit          ref_restarted[NUM_WARPS];
 
   // Values of the current cycle
   bit          exp_demote   [NUM_WARPS];
@@ -209,13 +210,14 @@ module tb_mws_pool
   task automatic commit_reference();
     for (int unsigned w = 0; w < NUM_WARPS; w++) begin
       bit launched;
-      launched = (launch_warp == w);
       bit restarted;
+      launched = (launch_warp == w);
       // A candidate without a head starts again as a wake candidate on a write
       restarted = exp_candidate[w] && !head[w] && long_landed[w];
       if (exp_candidate[w] && !exp_promote[w] && !launched && !restarted) ref_waited[w]++;
       else ref_waited[w] = 0;
       if (restarted) ref_wake[w] = 1'b1;
+      ref_restarted[w] = restarted && !exp_promote[w];
       ref_stayed[w]    = exp_candidate[w] && !exp_promote[w] && !launched;
       ref_long_only[w] = held_long(w) && !in_barrier[w] && !launched;
       ref_head_prev[w] = head[w];
@@ -239,6 +241,7 @@ module tb_mws_pool
       ref_long_seen[w] = 1'b0;
       ref_head_prev[w] = 1'b0;
       ref_unfetched[w] = 1'b0;
+      ref_restarted[w] = 1'b0;
     end
   endtask
 
@@ -260,7 +263,7 @@ module tb_mws_pool
   task automatic choose_landings();
     for (int unsigned w = 0; w < NUM_WARPS; w++) begin
       long_landed[w] = (long_pending[w] || long_other[w]) &&
-          chance_in((!ref_active[w] && !head[w]) ? 2 * knob_wake : knob_wake / 2);
+          chance_in((!ref_active[w] && !head[w]) ? 4 * knob_wake : knob_wake / 2);
     end
   endtask
 
@@ -372,6 +375,10 @@ module tb_mws_pool
   int n_fetch_release;
   int n_landing_release;
   int n_restart;
+  int n_restart_promote;
+  int n_restart_meet;
+  int n_restart_tie;
+  int n_restart_aged;
 
   task automatic mismatch(int cycle, string what);
     n_errors++;
@@ -395,6 +402,16 @@ module tb_mws_pool
           (long_pending[w] || long_other[w]))
         n_landing_release++;
       if (exp_candidate[w] && !head[w] && long_landed[w]) n_restart++;
+      if (exp_candidate[w] && !head[w] && long_landed[w] && exp_promote[w]) n_restart_promote++;
+      if (exp_candidate[w] && ref_restarted[w]) begin
+        for (int unsigned x = 0; x < NUM_WARPS; x++) begin
+          if (x == w || sched_of(x) != sched_of(w) || !exp_candidate[x]) continue;
+          if (exp_promote[x] == exp_promote[w]) continue;
+          if (ref_restarted[x] || !ref_stayed[x]) n_restart_meet++;
+          if ((ref_restarted[x] || !ref_stayed[x]) && priority_class(x) == 0) n_restart_tie++;
+          if (priority_class(x) == 1 && exp_promote[w]) n_restart_aged++;
+        end
+      end
       if (exp_promote[w]) begin
         n_class[priority_class(w)]++;
         if (ref_long_seen[w] && !ref_wake[w]) n_release_after_long++;
@@ -440,6 +457,10 @@ module tb_mws_pool
     n_fetch_release  = 0;
     n_landing_release = 0;
     n_restart        = 0;
+    n_restart_promote = 0;
+    n_restart_meet   = 0;
+    n_restart_tie    = 0;
+    n_restart_aged   = 0;
     n_errors         = 0;
     next_order       = 0;
     launch_warp      = NO_WARP;
@@ -484,6 +505,7 @@ module tb_mws_pool
     if (n_demote_long == 0 || n_demote_barrier == 0 || n_demote_exit == 0) n_missing++;
     if (n_release_after_long == 0 || n_held_headless == 0 || n_fetch_release == 0) n_missing++;
     if (n_landing_release == 0 || n_restart == 0) n_missing++;
+    if (n_restart_promote == 0) n_missing++;
 
     $display("promotions fresh wake %0d aged %0d wake %0d other %0d, pairs %0d", n_class[0],
              n_class[1], n_class[2], n_class[3], n_pair);
@@ -498,6 +520,8 @@ module tb_mws_pool
     $display("holds ended by a long write landing with others outstanding %0d",
              n_landing_release);
     $display("candidates without a head restarted by a long write %0d", n_restart);
+    $display("restarts in the cycle of promotion %0d, promotions deciding a restart against another entry %0d (a wake %0d) or an aged candidate %0d",
+             n_restart_promote, n_restart_meet, n_restart_tie, n_restart_aged);
     if (n_missing != 0) begin
       $display("%0d coverage goals not reached", n_missing);
       n_errors++;
