@@ -15,11 +15,13 @@ added cases S6 to S15. A review of those fixes added S16 to S18, and a review
 of their fixes added S19 to S23. A review of the registered fetch request
 port, counter events and register file write port found no fault. A review
 of the hold of warps released without a head, the fix of S18, added S24 to
-S27. Every fix below is part of the Malvasia-WS Interface Specification and
-the Malvasia-WS Microarchitecture. The last column names the tests that cover
-each case.
+S27, and a review of the restart of candidates without a head, the fix of
+S27, added S28. Every fix below is part of the Malvasia-WS Interface
+Specification and the Malvasia-WS Microarchitecture. The last column names
+the tests that cover each case.
 Every one of them is in the suite that ``make test`` runs, and they passed in
-the run recorded in the test plan, except where a row says the case is open.
+the run recorded in the test plan, except where a row says the case is open
+or its test is a known issue.
 
 2. Findings
 ===========
@@ -246,13 +248,13 @@ test that covers it.
      - Low
      - The specification names the push condition directly and states the
        slot-free rule separately.
-     - Specification only
+     - Reading only (specification text)
    * - S15
      - The microarchitecture and this table still described the plan's
        readiness check and the plan's SFU and LSU rule.
      - Low
      - Both documents were brought in line with the block.
-     - Documents only
+     - Reading only (document text)
    * - S16
      - The LSU holds its request ready low while a busy SFU lets the SFU quota
        fill the other two collectors of a scheduler. All four collectors then
@@ -377,7 +379,7 @@ test that covers it.
      - Low
      - Section 3.5 serves the pending warps without a head that section 9.1
        fetches with the active warps in the group of the active warps.
-     - Specification only
+     - Reading only (specification text)
    * - S27
      - After the fix of S24, a warp leaves a barrier as in S24 but with an
        RCP and a load outstanding, and its head reads only the load. The RCP
@@ -387,19 +389,46 @@ test that covers it.
        cycles after the write goes to an aged launch candidate and the warp
        is not active 4 cycles after the write.
      - Medium
-     - Open. Restarting a headless candidate as a fresh wake candidate on
-       each landing write meets the wake bound, but the testbench, which
-       judges the architectural head, then counts the promotion as passing an
-       aged candidate. The testbench needs the same rule first.
-     - ``release_stale_wake`` (fails in variant A, seed 4)
+     - Each load or SFU write of a candidate without a head restarts it as
+       a wake candidate in its first cycle (sections 9.1 and 9.4). The warp
+       is now active 4 cycles after the write, but the testbench still
+       counts that promotion as passing an aged candidate, so the test stays
+       a known issue until the testbench follows the restart.
+     - ``release_stale_wake`` (variant A, seed 4), the pool unit testbench,
+       the wake-bound assertion
+   * - S28
+     - After the fix of S27, a warp leaves a barrier with an empty
+       instruction buffer and a load and an RCP outstanding, and its head
+       reads only the load. The load is written at cycle 190 with all 8
+       slots taken and makes the warp a wake candidate. The RCP result at
+       cycle 192 restarts it, in the cycle in which the load of an older
+       warp makes that warp a wake candidate. Both are in their first cycle
+       at cycle 193, when one slot frees, and the older warp takes it. The
+       warp is not active 4 cycles after the write its head reads, although
+       section 9.4 ranks ahead of it only wake candidates that became
+       candidates no later than it. Without the restart the test passes.
+       The slot always goes to another wake candidate in its first 4
+       cycles, so no aged, release or launch candidate gains.
+     - Low
+     - Open. The pool cannot tell which write the head reads. A restart
+       that keeps the place of the earlier write can rank the warp ahead of
+       a wake candidate that entered more than 3 cycles after it, and one
+       that gives the place up drops the earlier write's bound. The
+       proposed fix keeps the RTL and states in section 9.4 that for a warp
+       without a head the bound of a write holds only until a further write
+       of it restarts it, and the testbench judges it that way. The other
+       choice keeps the time waited and order of a candidate restarted in
+       its first 3 cycles and extends only its first-4-cycle class, with
+       one 2-bit count per warp.
+     - ``release_restart_order`` (fails in variant A, seed 2)
 
 3. Cases That Held
 ==================
 
 The reviews of the scheduling fixes (S16 to S23), of the registered fetch
-request port, counter events and register file write port, and of the hold of
-warps released without a head also worked the following cases through the
-rules and found no fault. The review of the
+request port, counter events and register file write port, of the hold of
+warps released without a head and of the restart of candidates without a
+head also worked the following cases through the rules and found no fault. The review of the
 registered ports found no case to add to the findings. The following table
 lists each case with the test that covers it, or says that it was checked by
 reading only.
@@ -497,3 +526,50 @@ reading only.
    * - Tags in use and wait counts at their limit do not meet the hold,
        which changes neither the issue scheduler nor the load tags.
      - Reading only
+   * - The head of a candidate without a head arrives in the cycle of the
+       write it reads. The pending bit of that register is still set in that
+       cycle, so the head waits and the warp leaves the candidates without a
+       restart, and it returns in the next cycle as a wake candidate in its
+       first cycle.
+     - Reading only
+   * - The head arrives between two writes. A head that reads the second
+       write takes the warp out of the candidates until that write, after
+       which it is a wake candidate in its first cycle. A head that reads the
+       first write, or neither, keeps the place and class the first write
+       gave, and the second write no longer restarts it.
+     - Reading only
+   * - A write restarts a candidate in the cycle it is promoted. The
+       promotion uses the rank of that cycle and the restart has no effect,
+       so the warp is active in the next cycle.
+     - Pool unit testbench, which requires the case to be seen
+   * - Two candidates restart in one cycle, or one restarts while another
+       becomes a candidate for the first time. Both have waited no cycle,
+       and the older one ranks first, as for two warps that enter together.
+       The pool checker orders them the same way.
+     - Pool unit testbench, whose runs of variant A seed 2 and variant B
+       seed 2 promote one of such a pair of wake candidates
+   * - A candidate restarts while an aged candidate waits. It passes the aged
+       candidate only in its first 4 cycles and is promoted at most once per
+       stay in the pending pool. It restarts at most once per load or SFU
+       result that was outstanding when it left the active pool, because it
+       issues nothing while pending, and only until its head arrives. Each
+       write still makes at most one fresh wake candidate, as before the
+       restart. A candidate without a head that had aged loses that rank at
+       each restart, at most as often.
+     - Pool unit testbench, whose variant A runs promote restarted
+       candidates past aged ones
+   * - A restarted candidate halts on a load error. The error write may
+       restart it, and it is halted and leaves the candidates in the next
+       cycle. A pending warp cannot reach a barrier, because it issues
+       nothing.
+     - ``release_hold_fault``, reading only for the restart
+   * - In variant B each scheduler restarts only candidates it owns, and the
+       pair order of one scheduler never meets a warp of the other.
+     - Pool unit testbench (variant B)
+   * - A warp exits with loads outstanding, and their writes still show as
+       long-latency writes. The warp drains and is neither running nor a
+       candidate, so it cannot restart. A wake bit that the draining warp may
+       hold is cleared by the next launch into the slot, which waits for the
+       drain.
+     - ``exit_loads_outstanding``, ``load_error_after_exit``, reading only
+       for the restart
