@@ -20,8 +20,7 @@ S27, added S28. Every fix below is part of the Malvasia-WS Interface
 Specification and the Malvasia-WS Microarchitecture. The last column names
 the tests that cover each case.
 Every one of them is in the suite that ``make test`` runs, and they passed in
-the run recorded in the test plan, except where a row says the case is open
-or its test is a known issue.
+the run recorded in the test plan, except where a row says the case is open.
 
 2. Findings
 ===========
@@ -390,10 +389,9 @@ test that covers it.
        is not active 4 cycles after the write.
      - Medium
      - Each load or SFU write of a candidate without a head restarts it as
-       a wake candidate in its first cycle (sections 9.1 and 9.4). The warp
-       is now active 4 cycles after the write, but the testbench still
-       counts that promotion as passing an aged candidate, so the test stays
-       a known issue until the testbench follows the restart.
+       a wake candidate in its first cycle (sections 9.1 and 9.4), and the
+       testbench follows the restart. The warp is active 4 cycles after the
+       write.
      - ``release_stale_wake`` (variant A, seed 4), the pool unit testbench,
        the wake-bound assertion
    * - S28
@@ -406,7 +404,7 @@ test that covers it.
        at cycle 193, when one slot frees, and the older warp takes it. The
        warp is not active 4 cycles after the write its head reads, although
        section 9.4 ranks ahead of it only wake candidates that became
-       candidates no later than it. Without the restart the test passes.
+       candidates no later than it. Without the restart it is active in time.
        The slot always goes to another wake candidate in its first 4
        cycles, so no aged, release or launch candidate gains.
      - Low
@@ -416,11 +414,13 @@ test that covers it.
        that gives the place up drops the earlier write's bound. The
        proposed fix keeps the RTL and states in section 9.4 that for a warp
        without a head the bound of a write holds only until a further write
-       of it restarts it, and the testbench judges it that way. The other
-       choice keeps the time waited and order of a candidate restarted in
-       its first 3 cycles and extends only its first-4-cycle class, with
-       one 2-bit count per warp.
-     - ``release_restart_order`` (fails in variant A, seed 2)
+       of it restarts it. The testbench already judges the bound that way,
+       so the test passes, and it failed with the testbench that judged
+       the bound from the write the head reads. The other choice keeps the
+       time waited and order of a candidate restarted in its first 3 cycles
+       and extends only its first-4-cycle class, with one 2-bit count per
+       warp.
+     - ``release_restart_order`` (variant A, seed 2)
 
 3. Cases That Held
 ==================

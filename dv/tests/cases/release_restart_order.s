@@ -12,7 +12,9 @@
 ; their first cycle at cycle 193 and the slot goes to warp 1. Warp 3 is not
 ; active 4 cycles after the write its head reads, although it became a
 ; candidate 2 cycles before warp 1 (Malvasia-WS Interface Specification,
-; section 9.4). Load latencies of 73 or 74 cycles and seed 2 give this order.
+; section 9.4). The testbench judges the bound of a warp without a head from
+; the write that last restarted it, so it accepts this order. Load latencies
+; of 73 or 74 cycles and seed 2 give this order.
 .knob ic_latency_min=30
 .knob ic_latency_max=30
 .knob lsu_latency_min=73

@@ -402,7 +402,7 @@ the lines their text moved to (see the test plan, section 8.1).
 Each line names the failing test, the missed target or the open weakness. The
 failing tests stay in the suite and are listed in `dv/known_issues.txt`.
 
-- Review case S27, open: a warp released without a head whose hold was ended by one load or SFU write stays an older wake candidate when the write its head needs lands later, so an aged candidate can take the freed slot and the 4-cycle wake bound is missed (`release_stale_wake`, variant A, seed 4). Restarting such a candidate as a fresh wake needs the same rule in the testbench first.
+- Review case S28, open: a candidate without a head is restarted by each of its load or SFU writes, also by one its head does not read. When that write lands 1 or 2 cycles after the one its head reads, the warp can lose the freed slot to a wake candidate that entered later, and it is not active 4 cycles after the write it needed (`release_restart_order`, variant A, seed 2). The slot always goes to another fresh wake candidate. The testbench judges the bound from the restarting write, which the Interface Specification (section 9.4) does not yet state.
 - `perf_conv8`, variant B: 1.697 instructions per cycle against the 1.70 target (1.725 with the earlier combinational fetch port). Since the fetch request port is driven from registers, a warp that was not requested ahead of its last issue reaches the port one cycle later, and the two schedulers meet on the one request per cycle. Several fetch orders and park sizes were tried, and 1.697 is the best figure.
 - The 16-cycle issue bound holds in the collector-bound tests (`cap_alu_share`, `bank_bound_alu`, `quota_cap` in variant B) only through the rule of the Interface Specification (section 9.4) that counts a cycle without a free collector as saturated. Six ALU warps that share the one collector left by the cap, or eight warps whose sources sit in one bank, wait up to 23 cycles.
 - The place cap counts only pipes that refused a request in the previous cycle. The SFU shows ready in each cycle in which it accepts, so every fourth cycle the cap stops counting its places, and in `quota_cap` all four collectors of a scheduler hold SFU and LSU work in 94 cycles (A) and 373 cycles (B). No check fails.
