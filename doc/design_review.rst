@@ -404,8 +404,8 @@ test that covers it.
        at cycle 193, when one slot frees, and the older warp takes it. The
        warp is not active 4 cycles after the write its head reads, although
        section 9.4 ranks ahead of it only wake candidates that became
-       candidates no later than it. Without the restart it is active in time.
-       The slot always goes to another wake candidate in its first 4
+       candidates no later than it. Without the restart it is active in
+       time. The slot always goes to another wake candidate in its first 4
        cycles, so no aged, release or launch candidate gains.
      - Low
      - Open. The pool cannot tell which write the head reads. A restart
@@ -428,10 +428,10 @@ test that covers it.
 The reviews of the scheduling fixes (S16 to S23), of the registered fetch
 request port, counter events and register file write port, of the hold of
 warps released without a head and of the restart of candidates without a
-head also worked the following cases through the rules and found no fault. The review of the
-registered ports found no case to add to the findings. The following table
-lists each case with the test that covers it, or says that it was checked by
-reading only.
+head also worked the following cases through the rules and found no fault.
+The review of the registered ports found no case to add to the findings. The
+following table lists each case with the test that covers it, or says that
+it was checked by reading only.
 
 .. list-table::
    :header-rows: 1
