@@ -227,7 +227,12 @@ cannot tell whether the head needed that write, and a head that still waits
 demotes the warp again once it arrives. The pool asks fetch to serve these
 warps with the active ones. A head that arrives first and waits on none of the
 outstanding writes makes the warp a barrier-release candidate, which one
-register of the previous cycle's head-valid bits detects.
+register of the previous cycle's head-valid bits detects. A candidate that
+still has no head is restarted by each further long write of it: its count of
+cycles as a candidate returns to zero, its pair registers put it behind every
+candidate that stays, and it keeps the wake class. It therefore ranks as a
+warp woken by its last write before the head arrives, which is the write its
+head reads or a later one.
 
 Each candidate has a saturating count of its cycles as a candidate, which
 places it in the first two classes. The longest-waiting order comes from one

@@ -114,8 +114,7 @@ took 13 minutes, `make coverage` 4 minutes and `make mutants` under 2 minutes.
 ## Measured results
 
 The following table gives the performance figures of the requirements,
-measured by `make test` on the simulator (seed 1 unless stated). The wake
-bound is missed once, in `release_stale_wake` (see the known issues).
+measured by `make test` on the simulator (seed 1 unless stated).
 
 | Figure (test)                                                 | Target      | Variant A      | Variant B          |
 |---------------------------------------------------------------|-------------|----------------|--------------------|
