@@ -12,6 +12,7 @@ module mws_tb_done_sink
     input  logic rst_n,
     input  int   seed,
     input  int   ready_pct,
+    input  logic hold,
     output logic done_ready
 );
 
@@ -27,7 +28,7 @@ module mws_tb_done_sink
       rng.reseed(seed ^ SALT);
       done_ready <= 1'b1;
     end else begin
-      done_ready <= rng.chance(ready_pct);
+      done_ready <= rng.chance(ready_pct) && !hold;
     end
   end
 

@@ -15,4 +15,6 @@ dv/tb/mws_tb_invariant_check.sv
 dv/tb/mws_tb_pool_check.sv
 dv/tb/mws_tb_perf.sv
 dv/tb/mws_tb_meet_monitor.sv
+dv/tb/mws_tb_order_monitor.sv
+dv/tb/mws_tb_status_monitor.sv
 dv/tb/tb_top.sv

@@ -260,6 +260,7 @@ module tb
     background_running = 1'b0;
     resident           = 0;
     program_start      = 0;
+    done_hold          = 1'b0;
     rng                = new(32'h7B7B);
     background_rng     = new(32'hA9B0);
   end
@@ -291,6 +292,7 @@ module tb
   int   launch_index;
   logic launches_finished;
   int   groups;
+  logic done_hold;
 
   mws_tb_dispatcher u_dispatcher (
       .clk           (clk),
@@ -316,6 +318,7 @@ module tb
       .rst_n     (rst_n),
       .seed      (seed),
       .ready_pct (done_ready_pct),
+      .hold      (done_hold),
       .done_ready(done_ready)
   );
 
@@ -649,6 +652,73 @@ module tb
       .apb_paddr    (apb_paddr),
       .apb_prdata   (apb_prdata),
       .meet_errors  (meet_errors)
+  );
+
+  // Fetch and shared dispatch order, and the warp status registers, are
+  // judged only in the tests built for them, whose programs keep to what
+  // these monitors model.
+  int   order_errors;
+  int   status_errors;
+  logic fetch_order_enable;
+  logic dispatch_order_enable;
+  logic status_enable;
+
+  mws_tb_order_monitor #(
+      .NUM_SCHED(NUM_SCHED)
+  ) u_order_monitor (
+      .trace          (trace),
+      .cycle          (cycle),
+      .fetch_enable   (fetch_order_enable),
+      .dispatch_enable(dispatch_order_enable),
+      .launch_pc      (launch_pc),
+      .ic_req_valid   (ic_req_valid),
+      .ic_req_ready   (ic_req_ready),
+      .ic_req_warp    (ic_req_warp),
+      .ic_rsp_valid   (ic_rsp_valid),
+      .ic_rsp_warp    (ic_rsp_warp),
+      .ic_rsp_error   (ic_rsp_error),
+      .alu_req_valid  (alu_req_valid),
+      .alu_req_ready  (alu_req_ready),
+      .alu_req_warp   (alu_req_warp),
+      .alu_req_pc     (alu_req_pc),
+      .sfu_req_valid  (sfu_req_valid),
+      .sfu_req_ready  (sfu_req_ready),
+      .sfu_req_warp   (sfu_req_warp),
+      .sfu_req_pc     (sfu_req_pc),
+      .lsu_req_valid  (lsu_req_valid),
+      .lsu_req_ready  (lsu_req_ready),
+      .lsu_req_warp   (lsu_req_warp),
+      .lsu_req_pc     (lsu_req_pc),
+      .lsu_rsp_valid  (lsu_rsp_valid),
+      .lsu_rsp_error  (lsu_rsp_error),
+      .errors         (order_errors)
+  );
+
+  mws_tb_status_monitor u_status_monitor (
+      .trace         (trace),
+      .cycle         (cycle),
+      .enable        (status_enable),
+      .launch_wg     (launch_wg),
+      .launch_wg_size(launch_wg_size),
+      .launch_mask   (launch_mask),
+      .done_valid    (done_valid),
+      .done_ready    (done_ready),
+      .done_wg       (done_wg),
+      .lsu_req_valid (lsu_req_valid),
+      .lsu_req_ready (lsu_req_ready),
+      .lsu_req_store (lsu_req_store),
+      .lsu_req_tag   (lsu_req_tag),
+      .lsu_req_warp  (lsu_req_warp),
+      .lsu_rsp_valid (lsu_rsp_valid),
+      .lsu_rsp_ready (lsu_rsp_ready),
+      .lsu_rsp_tag   (lsu_rsp_tag),
+      .lsu_rsp_error (lsu_rsp_error),
+      .apb_psel      (apb_psel),
+      .apb_penable   (apb_penable),
+      .apb_pwrite    (apb_pwrite),
+      .apb_paddr     (apb_paddr),
+      .apb_prdata    (apb_prdata),
+      .errors        (status_errors)
   );
 
   // ---------------------------------------------------------------------------
@@ -1446,6 +1516,212 @@ module tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // Flow: completion offers held back by the dispatcher
+  // ---------------------------------------------------------------------------
+  // Each round launches eight one-warp workgroups while selection is stopped,
+  // so every warp holds its EXIT. Selection then starts, and each scheduler
+  // runs its warps oldest first, up to two EXITs per cycle. Warps that run
+  // the same EXIT with nothing else outstanding drain a fixed time after it,
+  // so EXITs in one cycle are completions in one cycle, and an earlier EXIT
+  // is an earlier completion. A workgroup complete no later than a higher
+  // one must then be reported first. Where the sink holds its ready until
+  // every slot is free, the held offer goes first and the others follow in
+  // index order.
+  localparam int unsigned DONE_ROUND_SIZE = 8;
+  localparam int unsigned DONE_ROUNDS = 4;
+  localparam int unsigned DONE_FETCH_CYCLES = 40;
+  localparam int unsigned DONE_PULSE_GAP = 4;
+  localparam int DONE_NO_EXIT = -1;
+
+  int done_transfers [$];
+  int done_exit_cycle[NUM_WG];
+  int done_slot_wg   [NUM_WARPS];
+  int done_launches;
+
+  always @(posedge clk) begin
+    longint word;
+    if (!rst_n) begin
+      done_launches = 0;
+    end else begin
+      if (trace.launch_fire) begin
+        done_slot_wg[trace.launch_warp] = int'(launch_wg);
+        done_launches++;
+      end
+      for (int s = 0; s < NUM_SCHED; s++) begin
+        if (trace.issue_valid[s] && !trace.issue_elided[s]) begin
+          word = mws_imem_read(int'(trace.issue_pc[s]));
+          if (word[63:56] == OP_EXIT) done_exit_cycle[done_slot_wg[trace.issue_warp[s]]] = cycle;
+        end
+      end
+      if (done_valid && done_ready) done_transfers.push_back(int'(done_wg));
+    end
+  end
+
+  task automatic set_issue(bit enabled);
+    apb_data_t ctrl;
+    ctrl = enabled ? CTRL_RUN : (CTRL_RUN & ~(1 << CTRL_ISSUE_EN));
+    apb.write(REG_CTRL, ctrl);
+    if (enabled) begin
+      issue_blocked <= 1'b0;
+      issue_enable  <= 1'b1;
+    end else begin
+      issue_enable <= 1'b0;
+      repeat (ISSUE_STOP_LATENCY) @(posedge clk);
+      issue_blocked <= 1'b1;
+    end
+  endtask
+
+  task automatic wait_slots_free();
+    apb_data_t occupied;
+    do begin
+      apb.read(REG_WARP_OCCUPIED, occupied);
+    end while (occupied != '0);
+  endtask
+
+  task automatic check_done_round(int round, int first, bit held);
+    int position[NUM_WG];
+    int order   [$];
+
+    order = done_transfers[first:first+DONE_ROUND_SIZE-1];
+    $display("DONE round %0d order %p, EXIT cycles %p", round, order, done_exit_cycle);
+    foreach (position[g]) position[g] = -1;
+    foreach (order[i]) position[order[i]] = i;
+    foreach (position[x]) begin
+      if (position[x] < 0 || done_exit_cycle[x] == DONE_NO_EXIT) begin
+        tb_fail($sformatf("round %0d: workgroup %0d not run and reported once", round, x));
+        return;
+      end
+    end
+    for (int x = 0; x < NUM_WG; x++) begin
+      for (int y = x + 1; y < NUM_WG; y++) begin
+        if (done_exit_cycle[x] <= done_exit_cycle[y] && position[x] > position[y]) begin
+          tb_fail($sformatf(
+                  "round %0d: workgroup %0d (EXIT at %0d) reported after %0d (EXIT at %0d)",
+                  round, x, done_exit_cycle[x], y, done_exit_cycle[y]));
+        end
+      end
+    end
+    if (held) begin
+      for (int i = 2; i < DONE_ROUND_SIZE; i++) begin
+        if (order[i] < order[i-1])
+          tb_fail($sformatf("round %0d: held completions reported out of index order", round));
+      end
+    end
+  endtask
+
+  task automatic flow_done_order();
+    int first;
+    int held_wg;
+
+    u_dispatcher.load_model();
+    check_enable <= 1'b1;
+    fault_enable <= 1'b1;
+    enter_reset();
+    watch <= 1'b1;
+    rst_n <= 1'b1;
+    program_start = completions;
+    start_window(CTRL_RUN & ~(1 << CTRL_ISSUE_EN));
+    issue_enable <= 1'b0;
+    @(posedge clk);
+    issue_blocked <= 1'b1;
+
+    for (int round = 0; round < DONE_ROUNDS; round++) begin
+      bit held;
+      bit pulses;
+
+      held   = round != 2;
+      pulses = round == 3;
+      foreach (done_exit_cycle[g]) done_exit_cycle[g] = DONE_NO_EXIT;
+
+      launch_enable <= 1'b1;
+      while (done_launches < (round + 1) * DONE_ROUND_SIZE) @(posedge clk);
+      launch_enable <= 1'b0;
+      repeat (DONE_FETCH_CYCLES) @(posedge clk);
+
+      first = done_transfers.size();
+      done_hold <= held;
+      @(posedge clk);
+      set_issue(1'b1);
+      if (held) begin
+        wait_slots_free();
+        set_issue(1'b0);
+        repeat (4) @(posedge clk);
+        held_wg = int'(done_wg);
+        if (done_valid !== 1'b1 || done_transfers.size() != first)
+          tb_fail($sformatf("round %0d: no completion offer held with every slot free", round));
+        while (done_transfers.size() < first + DONE_ROUND_SIZE) begin
+          done_hold <= 1'b0;
+          @(posedge clk);
+          if (pulses) begin
+            done_hold <= 1'b1;
+            repeat (DONE_PULSE_GAP) @(posedge clk);
+            if (done_transfers.size() < first + DONE_ROUND_SIZE && done_valid !== 1'b1)
+              tb_fail($sformatf("round %0d: offer missing between transfers", round));
+          end
+        end
+        if (done_transfers[first] != held_wg)
+          tb_fail($sformatf("round %0d: workgroup %0d offered, %0d transferred first", round,
+                            held_wg, done_transfers[first]));
+      end else begin
+        while (done_transfers.size() < first + DONE_ROUND_SIZE) @(posedge clk);
+        set_issue(1'b0);
+      end
+      done_hold <= 1'b0;
+      check_done_round(round, first, held);
+    end
+
+    set_issue(1'b1);
+    launch_enable <= 1'b1;
+    wait_program_done();
+    close_window();
+    check_counters();
+    check_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Flow: warp status registers read throughout a program
+  // ---------------------------------------------------------------------------
+  // Reads of the three warp registers follow each other with zero or one idle
+  // cycle, so over many launches, barriers, exits, load errors and record
+  // pushes some land in the cycle before, of and after each event. BARs are
+  // the most frequent events, so WARP_BARRIER is read least, and not at all
+  // while a record waits for its push. The status monitor judges every read.
+  bit status_reading;
+
+  task automatic warp_state_reader();
+    apb_addr_t   target;
+    apb_data_t   data;
+    int unsigned draw;
+
+    while (status_reading) begin
+      draw = rng.below(10);
+      if (u_status_monitor.records_waiting() > 0) draw = draw % 8;
+      target = (draw < 4) ? REG_WARP_OCCUPIED : (draw < 8) ? REG_WARP_HALTED : REG_WARP_BARRIER;
+      apb.read(target, data);
+      repeat (rng.below(2)) @(posedge clk);
+    end
+  endtask
+
+  task automatic flow_warp_state();
+    arm_program();
+    enter_reset();
+    watch <= 1'b1;
+    leave_reset();
+
+    status_reading = 1'b1;
+    fork
+      warp_state_reader();
+    join_none
+    wait_program_done();
+    status_reading = 1'b0;
+    while (apb.busy) @(posedge clk);
+
+    close_window();
+    check_counters();
+    check_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // End of test
   // ---------------------------------------------------------------------------
   // Directed pool tests fail when their situation never arose, because the
@@ -1454,6 +1730,8 @@ module tb
   localparam int unsigned CAP_MEETINGS = 40;
   localparam int unsigned STRESS_CYCLES = 1000;
   localparam int unsigned STRESS_RELEASES = 20;
+  localparam int unsigned FETCH_MEETINGS = 10;
+  localparam int unsigned SHARED_MOVES = 10;
 
   task automatic check_scenario();
     case (test_name)
@@ -1549,6 +1827,20 @@ module tb
         if (u_fault_service.pops_full == 0 || u_fault_service.pushes_after_full_pop == 0)
           tb_fail("no pop of a full queue was followed at once by a waiting record");
       end
+      "fetch_meet": begin
+        if (u_order_monitor.meetings_judged < FETCH_MEETINGS)
+          tb_fail($sformatf("%0d fetch meetings judged", u_order_monitor.meetings_judged));
+      end
+      "shared_pipe_order": begin
+        if (u_order_monitor.sfu_both < SHARED_MOVES || u_order_monitor.lsu_both < SHARED_MOVES)
+          tb_fail($sformatf("shared dispatch moves judged against the other scheduler: SFU %0d, LSU %0d",
+                            u_order_monitor.sfu_both, u_order_monitor.lsu_both));
+      end
+      "warp_state_reads": begin
+        if (u_status_monitor.missing() != 0)
+          tb_fail($sformatf("%0d event and offset pairs without a judged read", u_status_monitor.missing()));
+        if (u_status_monitor.releases == 0) tb_fail("no barrier release seen");
+      end
       "record_push_order": begin
         if (u_pool_check.record_bypasses == 0)
           tb_fail("no zero-mask launch below a waiting record with the queue full");
@@ -1596,15 +1888,18 @@ module tb
     u_pool_check.report();
     u_fault_service.report();
     u_meet_monitor.report();
+    u_order_monitor.report();
+    u_status_monitor.report();
     check_scenario();
 
     model_errors = mws_model_final();
     total = tb_errors + trace_errors + port_errors + protocol_errors + invariant_errors +
-        pool_errors + fault_errors + meet_errors + apb.errors + model_errors;
+        pool_errors + fault_errors + meet_errors + order_errors + status_errors + apb.errors +
+        model_errors;
     $display(
-        "ERRORS tb=%0d trace=%0d ports=%0d protocol=%0d invariant=%0d pool=%0d faults=%0d meet=%0d apb=%0d model=%0d",
+        "ERRORS tb=%0d trace=%0d ports=%0d protocol=%0d invariant=%0d pool=%0d faults=%0d meet=%0d order=%0d status=%0d apb=%0d model=%0d",
         tb_errors, trace_errors, port_errors, protocol_errors, invariant_errors, pool_errors,
-        fault_errors, meet_errors, apb.errors, model_errors);
+        fault_errors, meet_errors, order_errors, status_errors, apb.errors, model_errors);
     if (total == 0) begin
       $display("TEST %s seed %0d: PASS", test_name, seed);
       $finish;
@@ -1644,12 +1939,17 @@ module tb
       $fatal(1, "reference model refused program %s", program_name);
     end
     load_knobs();
+    fetch_order_enable    = test_name == "fetch_meet";
+    dispatch_order_enable = test_name == "shared_pipe_order";
+    status_enable         = test_name == "warp_state_reads";
 
     @(posedge clk);
     case (test_name)
       "apb_regs":     flow_apb_regs();
       "issue_enable": flow_issue_enable();
       "fault_pop_race": flow_fault_pop_race();
+      "done_order":     flow_done_order();
+      "warp_state_reads": flow_warp_state();
       "reset_mid": begin
         reset_at = (reset_cycle > 0) ? reset_cycle : int'(rng.between(200, 1200));
         flow_program(reset_at);

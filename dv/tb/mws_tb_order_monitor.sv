@@ -1,0 +1,436 @@
+// =============================================================================
+// mws_tb_order_monitor.sv
+// Fetch and shared dispatch order between the schedulers
+// =============================================================================
+
+module mws_tb_order_monitor
+  import mws_pkg::*;
+  import mws_dpi_pkg::*;
+  import mws_tb_pkg::*;
+#(
+    parameter int unsigned NUM_SCHED = 1
+) (
+           mws_trace_if.monitor                  trace,
+    input  int                                   cycle,
+    input  logic                                 fetch_enable,
+    input  logic                                 dispatch_enable,
+    input  logic                [      PC_W-1:0] launch_pc,
+    input  logic                                 ic_req_valid,
+    input  logic                                 ic_req_ready,
+    input  logic                [    WARP_W-1:0] ic_req_warp,
+    input  logic                                 ic_rsp_valid,
+    input  logic                [    WARP_W-1:0] ic_rsp_warp,
+    input  logic                                 ic_rsp_error,
+    input  logic                [ NUM_SCHED-1:0] alu_req_valid,
+    input  logic                [ NUM_SCHED-1:0] alu_req_ready,
+    input  logic [NUM_SCHED-1:0][    WARP_W-1:0] alu_req_warp,
+    input  logic [NUM_SCHED-1:0][      PC_W-1:0] alu_req_pc,
+    input  logic                                 sfu_req_valid,
+    input  logic                                 sfu_req_ready,
+    input  logic                [    WARP_W-1:0] sfu_req_warp,
+    input  logic                [      PC_W-1:0] sfu_req_pc,
+    input  logic                                 lsu_req_valid,
+    input  logic                                 lsu_req_ready,
+    input  logic                [    WARP_W-1:0] lsu_req_warp,
+    input  logic                [      PC_W-1:0] lsu_req_pc,
+    input  logic                                 lsu_rsp_valid,
+    input  logic                                 lsu_rsp_error,
+    output int                                   errors
+);
+
+  // A collector whose sources were not pending at selection holds its
+  // operands 2 cycles after selection plus the bank wait, at most 23 cycles
+  // in variant B (Malvasia-WS Architecture, section 7). A follower is free to
+  // move a few cycles after the older instruction of its warp left.
+  localparam int COMPLETE_BOUND = 26;
+  localparam int FOLLOW_MARGIN = 4;
+  localparam int NO_CYCLE = -1_000_000;
+
+  typedef struct {
+    logic [PC_W-1:0] pc;
+    pipe_e           pipe;
+    int              sched;
+    int              issued;
+    bit              judged;
+  } held_t;
+
+  function automatic logic [7:0] opcode_at(logic [PC_W-1:0] pc);
+    longint word;
+    word = mws_imem_read(int'(pc));
+    return word[63:56];
+  endfunction
+
+  function automatic bit is_control(logic [7:0] opcode);
+    return opcode inside {OP_NOP, OP_EXIT, OP_BAR, OP_BRA};
+  endfunction
+
+  function automatic pipe_e pipe_of(logic [7:0] opcode);
+    if (opcode inside {OP_LD, OP_ST}) return PIPE_LSU;
+    if (opcode >= OP_RCP && opcode <= OP_LG2) return PIPE_SFU;
+    return PIPE_ALU;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Fetch state per warp
+  // ---------------------------------------------------------------------------
+  bit              live        [NUM_WARPS];
+  bit              outstanding [NUM_WARPS];
+  bit              parked      [NUM_WARPS];
+  int              entries     [NUM_WARPS];
+  logic [PC_W-1:0] fetch_pc    [NUM_WARPS];
+
+  // The buffer model holds while nothing outside it happens: no branch, no
+  // fault, no dropped response. Otherwise meetings are no longer counted
+  // exactly, and judging stops.
+  bit              fetch_known;
+  int unsigned     meetings;
+  int unsigned     meetings_judged;
+  int unsigned     meetings_waiting;
+  int unsigned     meeting_wins           [NUM_SCHED];
+  int              fetch_phase;
+  bit              expect_winner;
+  logic [WARP_W-1:0] expect_warps         [2];
+  int unsigned     expect_meeting;
+  int              fetch_errors;
+  string           fetch_stop;
+
+  // ---------------------------------------------------------------------------
+  // Dispatch state per warp
+  // ---------------------------------------------------------------------------
+  held_t           held        [NUM_WARPS][$];
+  int              head_since  [NUM_WARPS];
+  int              pending     [NUM_WARPS][NUM_VREGS];
+  logic            sfu_busy;
+  logic            lsu_busy;
+  logic [NUM_SCHED-1:0] alu_busy;
+  int              tie_phase;
+  int unsigned     sfu_decisions;
+  int unsigned     lsu_decisions;
+  int unsigned     sfu_both;
+  int unsigned     lsu_both;
+  int unsigned     ties_judged;
+  int unsigned     unmatched;
+  int              dispatch_errors;
+
+  initial begin
+    fetch_known      = 1'b1;
+    meetings         = 0;
+    meetings_judged  = 0;
+    meetings_waiting = 0;
+    foreach (meeting_wins[s]) meeting_wins[s] = 0;
+    fetch_phase      = -1;
+    expect_winner    = 1'b0;
+    fetch_errors     = 0;
+    fetch_stop       = "";
+    tie_phase        = -1;
+    sfu_decisions    = 0;
+    lsu_decisions    = 0;
+    sfu_both         = 0;
+    lsu_both         = 0;
+    ties_judged      = 0;
+    unmatched        = 0;
+    dispatch_errors  = 0;
+  end
+
+  function automatic int parks_taken();
+    int taken;
+    taken = 0;
+    foreach (parked[w]) if (parked[w]) taken++;
+    return taken;
+  endfunction
+
+  function automatic void stop_fetch(string reason);
+    if (fetch_known) fetch_stop = $sformatf("%s at cycle %0d", reason, cycle);
+    fetch_known = 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Fetch meetings
+  // ---------------------------------------------------------------------------
+  // A warp that issues can be chosen for the port when it is live, has no
+  // request outstanding and the issue empties its buffer or leaves an entry
+  // without control effect. Two such warps of the two schedulers in one cycle
+  // are a meeting. The port is held ready in these tests, so every meeting
+  // is followed by a choice, and with no other warp waiting for the port the
+  // request of the next cycle belongs to the favoured scheduler.
+  always @(posedge trace.clk) begin
+    bit              choosable [NUM_SCHED];
+    logic [WARP_W-1:0] warp;
+    logic [7:0]      opcode;
+    logic [7:0]      left_behind;
+    bit              issuing   [NUM_WARPS];
+    bit              waiting;
+    bit              written;
+    int              favoured;
+    int              winner;
+
+    if (!trace.rst_n) begin
+      foreach (live[w]) begin
+        live[w]        = 1'b0;
+        outstanding[w] = 1'b0;
+        parked[w]      = 1'b0;
+        entries[w]     = 0;
+      end
+      expect_winner = 1'b0;
+    end else begin
+      // Request that follows a meeting of the cycle before
+      if (expect_winner) begin
+        expect_winner = 1'b0;
+        if (!ic_req_valid || (ic_req_warp != expect_warps[0] && ic_req_warp != expect_warps[1])) begin
+          fetch_errors++;
+          $display("ERROR order: fetch meeting of warps %0d and %0d at cycle %0d, next request valid %b warp %0d",
+                   expect_warps[0], expect_warps[1], cycle - 1, ic_req_valid, ic_req_warp);
+        end else begin
+          winner = int'(ic_req_warp[0]);
+          meeting_wins[winner]++;
+          if (fetch_phase < 0) fetch_phase = (winner + int'(expect_meeting)) % 2;
+          favoured = (fetch_phase + int'(expect_meeting)) % 2;
+          if (winner != favoured) begin
+            fetch_errors++;
+            $display("ERROR order: fetch meeting %0d at cycle %0d went to scheduler %0d, expected %0d by alternation",
+                     expect_meeting, cycle - 1, winner, favoured);
+          end
+        end
+      end
+
+      // A warp is outstanding from the cycle its request shows on the port,
+      // the cycle after it was chosen
+      if (ic_req_valid) outstanding[ic_req_warp] = 1'b1;
+
+      // Issuing warps and their choice
+      foreach (issuing[w]) issuing[w] = 1'b0;
+      for (int s = 0; s < NUM_SCHED; s++) begin
+        choosable[s] = 1'b0;
+        if (trace.issue_valid[s]) begin
+          warp          = trace.issue_warp[s];
+          issuing[warp] = 1'b1;
+          opcode        = opcode_at(trace.issue_pc[s]);
+          left_behind   = opcode_at(trace.issue_pc[s] + 1'b1);
+          if (entries[warp] == 0) stop_fetch($sformatf("issue of warp %0d with no entry in the model", warp));
+          if (!trace.issue_elided[s] && opcode == OP_BRA) stop_fetch("taken branch");
+          choosable[s] = live[warp] && !outstanding[warp] &&
+              !(!trace.issue_elided[s] && opcode inside {OP_EXIT, OP_BRA}) &&
+              (entries[warp] == 1 || !is_control(left_behind) || left_behind == OP_NOP);
+        end
+      end
+
+      if (NUM_SCHED > 1 && choosable[0] && choosable[1]) begin
+        waiting = 1'b0;
+        foreach (live[w]) begin
+          if (live[w] && !issuing[w] && !outstanding[w] && entries[w] == 0) waiting = 1'b1;
+        end
+        if (ic_req_valid && !ic_req_ready) stop_fetch("fetch meeting while the port is stalled");
+        if (fetch_known && fetch_enable) begin
+          if (waiting) begin
+            meetings_waiting++;
+          end else begin
+            meetings_judged++;
+            expect_winner   = 1'b1;
+            expect_warps[0] = trace.issue_warp[0];
+            expect_warps[1] = trace.issue_warp[1];
+            expect_meeting  = meetings;
+          end
+        end
+        meetings++;
+      end
+
+      // Buffer model. A parked response is written in the first cycle that
+      // starts with an empty buffer, and a response of that cycle parks.
+      written = 1'b0;
+      foreach (parked[w]) begin
+        if (parked[w] && entries[w] == 0) begin
+          parked[w]      = 1'b0;
+          outstanding[w] = 1'b0;
+          entries[w]     = fetch_pc[w][0] ? 1 : 2;
+          fetch_pc[w]    = fetch_pc[w] + PC_W'(entries[w]);
+          written        = 1'b1;
+        end
+      end
+      if (ic_rsp_valid) begin
+        warp = ic_rsp_warp;
+        if (ic_rsp_error) stop_fetch("fetch error");
+        if (!live[warp]) begin
+          outstanding[warp] = 1'b0;
+        end else if (entries[warp] == 0 && !written) begin
+          outstanding[warp] = 1'b0;
+          entries[warp]     = fetch_pc[warp][0] ? 1 : 2;
+          fetch_pc[warp]    = fetch_pc[warp] + PC_W'(entries[warp]);
+        end else begin
+          if (parks_taken() >= 2) stop_fetch("response with both park slots taken");
+          parked[warp] = 1'b1;
+        end
+      end
+      for (int s = 0; s < NUM_SCHED; s++) begin
+        if (trace.issue_valid[s]) begin
+          warp = trace.issue_warp[s];
+          if (entries[warp] > 0) entries[warp]--;
+          if (!trace.issue_elided[s] && opcode_at(trace.issue_pc[s]) == OP_EXIT) live[warp] = 1'b0;
+        end
+      end
+      if (trace.launch_fire) begin
+        live[trace.launch_warp]        = 1'b1;
+        outstanding[trace.launch_warp] = 1'b0;
+        parked[trace.launch_warp]      = 1'b0;
+        entries[trace.launch_warp]     = 0;
+        fetch_pc[trace.launch_warp]    = launch_pc;
+      end
+      if (trace.fault_push) stop_fetch("fault record");
+      if (lsu_rsp_valid && lsu_rsp_error) stop_fetch("load error");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shared SFU and LSU dispatch registers
+  // ---------------------------------------------------------------------------
+  // An instruction counts as complete from COMPLETE_BOUND cycles after its
+  // selection once it heads its warp, and from FOLLOW_MARGIN cycles after the
+  // older one left. Only instructions whose sources had no write pending at
+  // selection are judged, because a forwarded operand arrives at no known
+  // cycle. When one moves into the dispatch register of its pipe, no older
+  // complete instruction of that pipe may still wait. Two collectors
+  // allocated in one cycle are ordered by a bit that alternates every cycle,
+  // so the winner of every such tie must follow one parity.
+  function automatic int ready_cycle(held_t entry, int since);
+    int earliest;
+    earliest = entry.issued + COMPLETE_BOUND;
+    if (since + FOLLOW_MARGIN > earliest) earliest = since + FOLLOW_MARGIN;
+    return earliest;
+  endfunction
+
+  function automatic void judge_move(pipe_e pipe, logic [WARP_W-1:0] warp, logic [PC_W-1:0] pc);
+    held_t chosen;
+    held_t other;
+    bit    found;
+    bit    other_sched;
+    int    decided;
+    int    favoured;
+
+    decided = cycle - 1;
+    found   = 1'b0;
+    if (held[warp].size() > 0 && held[warp][0].pc == pc) begin
+      chosen = held[warp][0];
+      found  = 1'b1;
+    end
+    if (!found) return;
+
+    other_sched = 1'b0;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      if (w == int'(warp) || held[w].size() == 0) continue;
+      other = held[w][0];
+      if (other.pipe != pipe || !other.judged || ready_cycle(other, head_since[w]) > decided) continue;
+      if (other.sched != chosen.sched) other_sched = 1'b1;
+      if (other.issued < chosen.issued) begin
+        dispatch_errors++;
+        $display("ERROR order: %s dispatch at cycle %0d took warp %0d pc 0x%06h selected at %0d ahead of warp %0d pc 0x%06h selected at %0d",
+                 pipe.name(), decided, warp, pc, chosen.issued, w, other.pc, other.issued);
+      end else if (other.issued == chosen.issued && other.sched != chosen.sched) begin
+        ties_judged++;
+        if (tie_phase < 0) tie_phase = (chosen.sched + chosen.issued) % 2;
+        favoured = (tie_phase + chosen.issued) % 2;
+        if (chosen.sched != favoured) begin
+          dispatch_errors++;
+          $display("ERROR order: %s dispatch at cycle %0d, collectors of cycle %0d, scheduler %0d taken where the alternating bit favours %0d",
+                   pipe.name(), decided, chosen.issued, chosen.sched, favoured);
+        end
+      end
+    end
+
+    if (pipe == PIPE_SFU) sfu_decisions++;
+    else lsu_decisions++;
+    if (other_sched && pipe == PIPE_SFU) sfu_both++;
+    if (other_sched && pipe == PIPE_LSU) lsu_both++;
+  endfunction
+
+  // A request that is not the oldest held instruction of its warp is left to
+  // the model's program order check, and is only counted here.
+  function automatic void leave(logic [WARP_W-1:0] warp, logic [PC_W-1:0] pc);
+    foreach (held[warp][i]) begin
+      if (held[warp][i].pc == pc) begin
+        if (i != 0) unmatched++;
+        held[warp].delete(i);
+        if (i == 0) head_since[warp] = cycle;
+        return;
+      end
+    end
+    unmatched++;
+  endfunction
+
+  always @(posedge trace.clk) begin
+    logic [WARP_W-1:0] warp;
+    logic [7:0]        opcode;
+    longint            word;
+    held_t             entry;
+    int                sources [$];
+
+    if (!trace.rst_n) begin
+      foreach (held[w]) begin
+        held[w].delete();
+        head_since[w] = NO_CYCLE;
+        foreach (pending[w][r]) pending[w][r] = 0;
+      end
+      sfu_busy = 1'b0;
+      lsu_busy = 1'b0;
+      alu_busy = '0;
+    end else begin
+      // New requests: the dispatch register took a collector in the cycle before
+      for (int s = 0; s < NUM_SCHED; s++) begin
+        if (alu_req_valid[s] && !alu_busy[s]) leave(alu_req_warp[s], alu_req_pc[s]);
+        alu_busy[s] = alu_req_valid[s] && !alu_req_ready[s];
+      end
+      if (sfu_req_valid && !sfu_busy) begin
+        if (dispatch_enable) judge_move(PIPE_SFU, sfu_req_warp, sfu_req_pc);
+        leave(sfu_req_warp, sfu_req_pc);
+      end
+      sfu_busy = sfu_req_valid && !sfu_req_ready;
+      if (lsu_req_valid && !lsu_busy) begin
+        if (dispatch_enable) judge_move(PIPE_LSU, lsu_req_warp, lsu_req_pc);
+        leave(lsu_req_warp, lsu_req_pc);
+      end
+      lsu_busy = lsu_req_valid && !lsu_req_ready;
+
+      // Register writes release the shadow pending counts
+      foreach (trace.vwrite_valid[b]) begin
+        if (trace.vwrite_valid[b] && pending[trace.vwrite_warp[b]][trace.vwrite_reg[b]] > 0)
+          pending[trace.vwrite_warp[b]][trace.vwrite_reg[b]]--;
+      end
+
+      // Selections that take a collector
+      for (int s = 0; s < NUM_SCHED; s++) begin
+        if (trace.issue_valid[s] && !trace.issue_elided[s]) begin
+          warp   = trace.issue_warp[s];
+          word   = mws_imem_read(int'(trace.issue_pc[s]));
+          opcode = word[63:56];
+          if (is_control(opcode)) continue;
+          sources.delete();
+          sources.push_back(int'(word[44:39]));
+          if (opcode == OP_ST) sources.push_back(int'(word[38:33]));
+          entry.pc     = trace.issue_pc[s];
+          entry.pipe   = pipe_of(opcode);
+          entry.sched  = s;
+          entry.issued = cycle;
+          entry.judged = 1'b1;
+          foreach (sources[i]) if (pending[warp][sources[i]] > 0) entry.judged = 1'b0;
+          if (held[warp].size() == 0) head_since[warp] = cycle;
+          held[warp].push_back(entry);
+          if (opcode != OP_ST && !is_compare(opcode)) pending[warp][word[50:45]]++;
+        end
+      end
+      if (trace.launch_fire) begin
+        held[trace.launch_warp].delete();
+        foreach (pending[trace.launch_warp][r]) pending[trace.launch_warp][r] = 0;
+      end
+    end
+  end
+
+  function automatic void report();
+    $display("ORDER fetch meetings %0d, judged %0d, with another warp waiting %0d, won by scheduler 0 %0d and 1 %0d%s",
+             meetings, meetings_judged, meetings_waiting, meeting_wins[0],
+             (NUM_SCHED > 1) ? meeting_wins[NUM_SCHED-1] : 0,
+             fetch_known ? "" : $sformatf(", judging stopped by %s", fetch_stop));
+    $display("ORDER shared dispatch moves SFU %0d (%0d against the other scheduler), LSU %0d (%0d), same-cycle ties %0d, requests out of the held order %0d",
+             sfu_decisions, sfu_both, lsu_decisions, lsu_both, ties_judged, unmatched);
+  endfunction
+
+  assign errors = fetch_errors + dispatch_errors;
+
+endmodule
