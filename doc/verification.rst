@@ -21,7 +21,8 @@ Component                    Role
 ``mws_tb_dispatcher``        Drives the launch port from the model's launch list
                              and keeps workgroup indices unused until their
                              completion has been taken.
-``mws_tb_done_sink``         Drives ``done_ready`` with a set probability.
+``mws_tb_done_sink``         Drives ``done_ready`` with a set probability, or
+                             holds it low.
 ``mws_tb_icache``            Instruction cache with random latency and response
                              order. Words and fetch errors come from the model.
 ``mws_tb_alu``               One per ALU port. Computes lanes through the model
@@ -46,6 +47,12 @@ Component                    Role
 ``mws_tb_perf``              Issue and ALU counts over the measured window.
 ``mws_tb_meet_monitor``      Requests that meet in one cycle, their checks and
                              cover points (section 6).
+``mws_tb_order_monitor``     Fetch choices at meetings of the two schedulers
+                             and moves into the shared SFU and LSU dispatch
+                             registers (section 5.6).
+``mws_tb_status_monitor``    Every read of ``WARP_OCCUPIED``, ``WARP_BARRIER``
+                             and ``WARP_HALTED`` against the events of the
+                             ports and the trace (section 5.5).
 ===========================  ====================================================
 
 A test runs one program to completion. The flow resets the block for 8
@@ -236,6 +243,19 @@ Test                         Var.     Seeds  Covers
 ``halt_parked_fetch``        A, B     2      Load errors halting warps with a fetch
                                              response parked, then new warps in
                                              their slots (section 3.5).
+``fetch_meet``               B        2      Fetch choices of the two schedulers
+                                             meeting after barrier releases
+                                             (sections 3.5, 13).
+``shared_pipe_order``        B        2      SFU and LSU instructions of both
+                                             schedulers waiting for the shared
+                                             dispatch registers (section 13).
+``done_order``               A, B     1      Workgroups completing together and
+                                             while an offer is held (sections 3.4,
+                                             13).
+``warp_state_reads``         A, B     2      Warp status registers read through
+                                             launches, barriers, exits, load errors
+                                             and record pushes (sections 11.7, 11.9,
+                                             11.10, 13).
 ===========================  =======  =====  ========================================
 
 The pool tests (``double_wake``, ``launch_half_choice``, ``aged_promotion``,
@@ -245,8 +265,9 @@ fail when the situation they build never arose, because
 the rule they aim at was then not checked. The counts behind that decision are
 printed as ``POOL`` lines. The four meeting tests from ``fault_pop_race`` to
 ``halt_parked_fetch`` fail in the same way, with their counts printed as
-``MEET`` lines. The following table gives the situation each of the newer
-tests must reach at least once.
+``MEET`` lines, and so do ``fetch_meet``, ``shared_pipe_order`` and
+``warp_state_reads``, with ``ORDER`` and ``STATUS`` lines. The following table
+gives the situation each of the newer tests must reach at least once.
 
 ===========================  ====================================================
 Test                         Situation counted
@@ -288,6 +309,14 @@ Test                         Situation counted
                              cycle of the last arrival.
 ``halt_parked_fetch``        A load error that halts a warp with a fetch response
                              parked.
+``fetch_meet``               10 judged fetch meetings (section 5.6).
+``shared_pipe_order``        10 moves into each of the shared SFU and LSU
+                             dispatch registers with a complete collector of the
+                             other scheduler waiting (section 5.6).
+``warp_state_reads``         For each of launch, BAR, EXIT, load error and
+                             record push, a judged read of its register in the
+                             cycle before the event, in its cycle and in the
+                             cycle after, and one barrier release.
 ===========================  ====================================================
 
 The collector and pipe state behind these counts is kept from the trace and
@@ -363,12 +392,15 @@ counted event or ``irq``              ``apb_regs`` counter timing, the ``irq`` c
 APB write to a counter and its        ``apb_regs``, counter timing
 increment
 Counter ``LO`` read and an increment  ``apb_regs``, counter timing. The carry into
-                                      ``HI`` needs 2^32 cycles and is not reached.
+                                      ``HI`` needs 2^32 cycles and is checked on
+                                      the register unit alone (section 4.2).
 Register read and a hardware update   ``fault_pop_race`` and the background reads of
                                       the random tests, for ``STATUS``, the head
-                                      record and ``WARP_ACTIVE``. The other
-                                      ``WARP_*`` registers are not checked to the
-                                      cycle.
+                                      record and ``WARP_ACTIVE``.
+                                      ``warp_state_reads`` for ``WARP_OCCUPIED``,
+                                      ``WARP_BARRIER`` and ``WARP_HALTED`` (section
+                                      5.5). The cycle of a barrier release is not
+                                      seen at the ports and is only bounded.
 Launch and the drain or record push   ``record_push_order``
 of a slot                             (``c_launch_freed_slot``), launch and record
                                       check. A drain without a record is seen only
@@ -378,8 +410,9 @@ index                                 ``barrier_finish_meet``
                                       (``c_reuse_after_done``), with ranks checked by
                                       the model
 Two launches in consecutive cycles    Every test, launch slot check
-Several workgroups complete           Random tests. The model checks each completion,
-                                      not the order of the offers.
+Several workgroups complete           ``done_order``, completion order check
+                                      (section 5.7). The random tests check each
+                                      completion, not the order of the offers.
 Two or more results for one bank      ``bank_collision``, the random tests
                                       (``c_alu_long_one_bank``), ``a_write_bound``
 Two results for one register          ``accumulate_chain``
@@ -391,8 +424,10 @@ Write-back and four collector reads   ``bank_collision``
 on one bank
 Two collectors allocated in one       ``perf_conv`` in variant B
 cycle
-Both schedulers offer to the SFU or   Random tests in variant B, not counted. The
-LSU                                   order between the schedulers is not checked.
+Both schedulers offer to the SFU or   ``shared_pipe_order``, shared dispatch order
+LSU                                   check (section 5.6). Collectors whose
+                                      sources were pending at selection are not
+                                      judged.
 Both schedulers want the last load    ``tag_reserve_both``, tag reservation check
 tag, or claim the reservation
 Barrier release and a fault of a      ``barrier_finish_meet`` (``c_error_at_release``)
@@ -414,8 +449,9 @@ Wake, barrier-release and launch      ``aged_promotion``, ``wake_vs_aged``,
 candidates                            ``release_wake``
 Taken branch and an outstanding       ``park_full_drop``, ``fetch_error``
 fetch
-Both schedulers issue a warp that     Tests of variant B. The alternation is not
-fetch can choose                      checked.
+Both schedulers issue a warp that     ``fetch_meet``, fetch order check (section
+fetch can choose                      5.6). Other tests of variant B reach it
+                                      unchecked.
 Parked response and a new response    ``park_full_drop``
 Push into an empty queue and          The ``irq`` check in every test
 ``IRQ_EN``
@@ -424,6 +460,21 @@ parked (section 3.5)
 Load result in the cycle of the       Random tests (``c_load_result_at_exit``)
 warp's exit (section 7.3)
 ====================================  ================================================
+
+4.2 Counter Carry
+-----------------
+
+The carry of a counter from ``LO`` into ``HI`` needs 2^32 counted events.
+Counters cannot be written or preset (Malvasia-WS Interface Specification,
+sections 11.15 and 13), so no top-level test reaches it. The unit testbench
+``counter`` (``dv/unit/counter``) runs the register unit alone for 2^32
+cycles, with an idle block around it and its ALU port taking a request in
+every cycle, so that ``CYCLES``, ``ALU_BUSY`` and ``STALL_NO_WARP`` all count
+in every cycle. It then reads them in turn as ``LO`` then ``HI``, 24 times
+across the carry. Every pair must give the 48-bit count of its ``LO`` access
+cycle. Only the counters of scheduler 0 at variant A size are run this way.
+The test runs in ``make test`` and took 3 min 39 s on the simulator with
+``make test ONLY='^unit:counter$'``.
 
 5. Checkers
 ===========
@@ -493,6 +544,10 @@ Meetings                            No launch takes a slot in the cycle its
 First cycle after reset             Launch, ``sfu_rsp_ready`` and
                                     ``lsu_rsp_ready`` are taken.
 Watchdogs                           ``max_cycles`` and ``idle_limit``.
+Warp status reads                   Section 5.5, in ``warp_state_reads``.
+Fetch and shared dispatch order     Section 5.6, in ``fetch_meet`` and
+                                    ``shared_pipe_order``.
+Completion order                    Section 5.7, in ``done_order``.
 ==================================  ===============================================
 
 5.1 Wake Bound
@@ -578,6 +633,78 @@ cycle and the warp judged is another one.
 Beside the dependency-ready window the checker keeps a second window that
 ignores the collector clause. The ``POOL`` lines give the number of waits over
 16 cycles that only the collector clause exempts, and the longest of them.
+
+5.5 Warp Status Reads
+---------------------
+
+The status monitor keeps each bit of ``WARP_OCCUPIED``, ``WARP_BARRIER`` and
+``WARP_HALTED`` as known 0, known 1 or either, and judges every read of the
+three registers on the state at the start of its access cycle. The following
+table gives the events that settle a bit.
+
+======================  ==================================================
+Event in cycle *t*      State
+======================  ==================================================
+Launch into slot *w*    All three bits 0 in cycle *t*, ``OCCUPIED`` 1 from
+                        *t* + 1.
+BAR takes effect        ``BARRIER`` 1 from *t* + 1.
+EXIT takes effect       ``HALTED`` 1 from *t* + 1.
+Load error of a live    ``HALTED`` 1 from *t* + 1, and ``OCCUPIED`` 1 until
+warp                    its record is pushed.
+Record push             All three bits 0 from *t* + 1.
+Completion transfer     All three bits of the group's warps 0 from *t* + 1.
+======================  ==================================================
+
+A warp that left without a record may drain in any cycle once its loads are
+back and its results written, so its ``OCCUPIED`` and ``HALTED`` bits are then
+either, until a read shows 0. A barrier releases no earlier than the cycle in
+which the last warp of the group arrived or finished, and before the first
+selection of a released warp. Between the two the ``BARRIER`` bits of the
+waiting warps are either, but one read must show them all equal, because they
+leave together. The monitor prints the window of each release as a
+``STATUS`` line. Precise faults are not on the trace, so the test program has
+none.
+
+5.6 Fetch and Shared Dispatch Order
+-----------------------------------
+
+The order monitor keeps a model of each warp's instruction buffer from the
+launch PC, the fetch responses and the issue events. A warp can be chosen for
+the port in a cycle when it issues, is live, shows no request outstanding and
+the issue empties its buffer or leaves an entry without control effect. A
+fetch meeting is a cycle in which both schedulers issue such a warp. It is
+judged when no other live warp waits with an empty buffer, and the request of
+the next cycle must then come from the scheduler that the alternation
+favours. The parity of the alternation is taken from the first judged
+meeting, and every meeting, judged or not, changes it. A taken branch, a fault,
+a load error or a response with both park slots taken ends the judging,
+because the buffer model no longer holds.
+
+For the shared SFU and LSU dispatch registers the monitor keeps each warp's
+selected instructions in program order until they show at their pipe port. An
+instruction counts as complete 26 cycles after its selection, the bank wait
+bound of variant B (23 cycles, Malvasia-WS Architecture, section 7) with the
+select and read cycles, and no earlier than 4 cycles after the older
+instruction of its warp left. Instructions whose sources had a write pending
+at selection are not judged. When a new request shows at the SFU or LSU port,
+no older complete instruction of that pipe may still wait. Two collectors
+allocated in one cycle must follow one parity of the alternating bit.
+
+5.7 Completion Order
+--------------------
+
+``done_order`` runs its own flow. Each of four rounds launches eight one-warp
+workgroups with ``CTRL.ISSUE_EN`` at 0, so every warp holds its EXIT, and then
+sets ``ISSUE_EN``. The schedulers run their warps oldest first, so the EXITs
+fall one (variant A) or two (variant B) to a cycle, in an order the launch
+list sets. Warps that run only an EXIT drain a fixed time after it, so EXITs
+of one cycle are completions of one cycle. For two workgroups where the lower
+index made its EXIT no later than the higher, the lower must be transferred
+first. In rounds 1, 2 and 4 the sink holds ``done_ready`` low until
+``WARP_OCCUPIED`` reads 0. The held offer must then transfer first and the
+others follow in index order. Round 4 raises ``done_ready`` for one cycle in
+five, and an offer must still be shown at the end of each gap while
+completions remain.
 
 6. Cover Points
 ===============
