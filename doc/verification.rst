@@ -662,8 +662,12 @@ which the last warp of the group arrived or finished, and before the first
 selection of a released warp. Between the two the ``BARRIER`` bits of the
 waiting warps are either, but one read must show them all equal, because they
 leave together. The monitor prints the window of each release as a
-``STATUS`` line. Precise faults are not on the trace, so the test program has
-none.
+``STATUS`` line. In ``make test ONLY='^warp_state_reads$'`` the bits read 1 up
+to 4 cycles and 0 from 3 cycles after the last BAR or EXIT of the group, so
+the release does not fall a fixed number of cycles after it. An arrival is
+counted only once no collector or dispatch register holds an instruction of
+the warp, and the trace does not show that cycle. Precise faults are not on
+the trace, so the test program has none.
 
 5.6 Fetch and Shared Dispatch Order
 -----------------------------------
@@ -773,6 +777,27 @@ Cover property                   Event
                                  response parked.
 ``c_alu_long_one_bank``          An ALU result and an SFU or load result for one
                                  bank in one cycle.
+===============================  =================================================
+
+The order and status monitors declare the cover properties below. They count
+only in the tests that enable the monitor's judging.
+
+===============================  =================================================
+Cover property                   Event
+===============================  =================================================
+``c_fetch_meeting_judged``       A fetch meeting of the two schedulers judged
+                                 (variant B).
+``c_sfu_move_judged``            A move into the shared SFU dispatch register with
+                                 a complete collector of the other scheduler
+                                 waiting (variant B).
+``c_lsu_move_judged``            The same for the shared LSU dispatch register
+                                 (variant B).
+``c_read_at_push``               A judged read of ``WARP_OCCUPIED`` or
+                                 ``WARP_HALTED`` in the cycle of a record push.
+``c_read_at_load_error``         A judged read of ``WARP_HALTED`` in the cycle of
+                                 a load error.
+``c_release_read``               A read of ``WARP_BARRIER`` that shows a barrier
+                                 release.
 ===============================  =================================================
 
 7. Performance Measurement

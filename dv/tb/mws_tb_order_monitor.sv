@@ -86,6 +86,7 @@ module mws_tb_order_monitor
   int unsigned     meetings;
   int unsigned     meetings_judged;
   int unsigned     meetings_waiting;
+  logic            hit_meeting;
   int unsigned     meeting_wins           [NUM_SCHED];
   int              fetch_phase;
   bit              expect_winner;
@@ -111,6 +112,8 @@ module mws_tb_order_monitor
   int unsigned     ties_judged;
   int unsigned     unmatched;
   int              dispatch_errors;
+  logic            hit_sfu_move;
+  logic            hit_lsu_move;
 
   initial begin
     fetch_known      = 1'b1;
@@ -164,6 +167,7 @@ module mws_tb_order_monitor
     int              favoured;
     int              winner;
 
+    hit_meeting <= 1'b0;
     if (!trace.rst_n) begin
       foreach (live[w]) begin
         live[w]        = 1'b0;
@@ -225,6 +229,7 @@ module mws_tb_order_monitor
             meetings_waiting++;
           end else begin
             meetings_judged++;
+            hit_meeting <= 1'b1;
             expect_winner   = 1'b1;
             expect_warps[0] = trace.issue_warp[0];
             expect_warps[1] = trace.issue_warp[1];
@@ -361,7 +366,10 @@ module mws_tb_order_monitor
     longint            word;
     held_t             entry;
     int                sources [$];
+    int unsigned       both;
 
+    hit_sfu_move <= 1'b0;
+    hit_lsu_move <= 1'b0;
     if (!trace.rst_n) begin
       foreach (held[w]) begin
         held[w].delete();
@@ -378,12 +386,16 @@ module mws_tb_order_monitor
         alu_busy[s] = alu_req_valid[s] && !alu_req_ready[s];
       end
       if (sfu_req_valid && !sfu_busy) begin
+        both = sfu_both;
         if (dispatch_enable) judge_move(PIPE_SFU, sfu_req_warp, sfu_req_pc);
+        hit_sfu_move <= sfu_both != both;
         leave(sfu_req_warp, sfu_req_pc);
       end
       sfu_busy = sfu_req_valid && !sfu_req_ready;
       if (lsu_req_valid && !lsu_busy) begin
+        both = lsu_both;
         if (dispatch_enable) judge_move(PIPE_LSU, lsu_req_warp, lsu_req_pc);
+        hit_lsu_move <= lsu_both != both;
         leave(lsu_req_warp, lsu_req_pc);
       end
       lsu_busy = lsu_req_valid && !lsu_req_ready;
@@ -432,5 +444,11 @@ module mws_tb_order_monitor
   endfunction
 
   assign errors = fetch_errors + dispatch_errors;
+
+  // Cover points
+  c_fetch_meeting_judged :
+  cover property (@(posedge trace.clk) disable iff (!trace.rst_n) hit_meeting);
+  c_sfu_move_judged : cover property (@(posedge trace.clk) disable iff (!trace.rst_n) hit_sfu_move);
+  c_lsu_move_judged : cover property (@(posedge trace.clk) disable iff (!trace.rst_n) hit_lsu_move);
 
 endmodule

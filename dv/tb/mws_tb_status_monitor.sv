@@ -88,10 +88,17 @@ module mws_tb_status_monitor
   int              last_one_seen  [NUM_WG];
   int              first_zero_seen[NUM_WG];
   int unsigned     releases;
+  int              longest_one;
+  logic            hit_push_read;
+  logic            hit_error_read;
+  logic            hit_release_read;
+  int              earliest_zero;
 
   initial begin
     read_errors = 0;
     releases    = 0;
+    longest_one   = NO_CYCLE;
+    earliest_zero = -NO_CYCLE;
     foreach (hits[e, k]) hits[e][k] = 0;
     foreach (reads[r]) reads[r] = 0;
   end
@@ -159,6 +166,11 @@ module mws_tb_status_monitor
   function automatic void close_round(int group, string how);
     if (last_arrival[group] == NO_CYCLE) return;
     releases++;
+    if (last_one_seen[group] != NO_CYCLE && last_one_seen[group] - last_arrival[group] > longest_one)
+      longest_one = last_one_seen[group] - last_arrival[group];
+    if (first_zero_seen[group] != NO_CYCLE &&
+        first_zero_seen[group] - last_arrival[group] < earliest_zero)
+      earliest_zero = first_zero_seen[group] - last_arrival[group];
     $display("STATUS release of workgroup %0d: last arrival or finish at %0d, BARRIER last read 1 at %0d, first 0 at %0d (%s)",
              group, last_arrival[group], last_one_seen[group], first_zero_seen[group], how);
     foreach (warp_wg[w]) begin
@@ -236,8 +248,14 @@ module mws_tb_status_monitor
     int         warp;
     int         error_warp;
     longint     word;
+    int         push_reads;
+    int         error_reads;
+    int         released;
     logic [7:0] issue_opcode [2];
 
+    push_reads  = hits[EVENT_PUSH][1];
+    error_reads = hits[EVENT_LOAD_ERROR][1];
+    released    = releases;
     if (!trace.rst_n) begin
       foreach (member[w]) begin
         set_all(w, KNOWN_0);
@@ -282,6 +300,7 @@ module mws_tb_status_monitor
       end
 
       // Reads of this cycle
+      released = releases;
       if (enable && apb_psel && apb_penable && !apb_pwrite) begin
         case (apb_paddr)
           REG_WARP_OCCUPIED: judge_read(STATE_OCCUPIED, apb_prdata);
@@ -394,6 +413,10 @@ module mws_tb_status_monitor
         end
       end
 
+      hit_push_read    <= hits[EVENT_PUSH][1] != push_reads;
+      hit_error_read   <= hits[EVENT_LOAD_ERROR][1] != error_reads;
+      hit_release_read <= releases != released;
+
       // Every slot of a completed workgroup has been freed
       if (done_valid && done_ready) begin
         wg_open[done_wg] = 1'b0;
@@ -412,6 +435,8 @@ module mws_tb_status_monitor
     names = '{"launch", "BAR", "EXIT", "load error", "record push"};
     $display("STATUS reads WARP_OCCUPIED %0d, WARP_BARRIER %0d, WARP_HALTED %0d, barrier releases %0d",
              reads[STATE_OCCUPIED], reads[STATE_BARRIER], reads[STATE_HALTED], releases);
+    $display("STATUS BARRIER bits after the last arrival or finish of their group: read 1 up to %0d cycles after it, read 0 from %0d cycles after it",
+             longest_one, earliest_zero);
     for (int e = 0; e < NUM_EVENTS; e++) begin
       $display("STATUS %s: judged reads one cycle before %0d, in the cycle %0d, one cycle after %0d",
                names[e], hits[e][0], hits[e][1], hits[e][2]);
@@ -429,5 +454,12 @@ module mws_tb_status_monitor
   endfunction
 
   assign errors = read_errors;
+
+  // Cover points
+  c_read_at_push : cover property (@(posedge trace.clk) disable iff (!trace.rst_n) hit_push_read);
+  c_read_at_load_error :
+  cover property (@(posedge trace.clk) disable iff (!trace.rst_n) hit_error_read);
+  c_release_read :
+  cover property (@(posedge trace.clk) disable iff (!trace.rst_n) hit_release_read);
 
 endmodule
