@@ -400,7 +400,8 @@ Register read and a hardware update   ``fault_pop_race`` and the background read
                                       ``warp_state_reads`` for ``WARP_OCCUPIED``,
                                       ``WARP_BARRIER`` and ``WARP_HALTED`` (section
                                       5.5). The cycle of a barrier release is not
-                                      seen at the ports and is only bounded.
+                                      seen at the ports and is bounded to a window
+                                      of 2 cycles.
 Launch and the drain or record push   ``record_push_order``
 of a slot                             (``c_launch_freed_slot``), launch and record
                                       check. A drain without a record is seen only
@@ -657,17 +658,22 @@ Completion transfer     All three bits of the group's warps 0 from *t* + 1.
 
 A warp that left without a record may drain in any cycle once its loads are
 back and its results written, so its ``OCCUPIED`` and ``HALTED`` bits are then
-either, until a read shows 0. A barrier releases no earlier than the cycle in
-which the last warp of the group arrived or finished, and before the first
-selection of a released warp. Between the two the ``BARRIER`` bits of the
-waiting warps are either, but one read must show them all equal, because they
-leave together. The monitor prints the window of each release as a
-``STATUS`` line. In ``make test ONLY='^warp_state_reads$'`` the bits read 1 up
-to 4 cycles and 0 from 3 cycles after the last BAR or EXIT of the group, so
-the release does not fall a fixed number of cycles after it. An arrival is
-counted only once no collector or dispatch register holds an instruction of
-the warp, and the trace does not show that cycle. Precise faults are not on
-the trace, so the test program has none.
+either, until a read shows 0. Precise faults are not on the trace, so the test
+program has none.
+
+An arrival or finish is counted in the first cycle in which no collector or
+dispatch register holds an instruction of the warp. The monitor follows the
+instructions of each warp from their selection to the transfer at their pipe
+port. Whether the count can fall in the cycle of the BAR or EXIT itself is not
+stated, so each count has an earliest cycle and a latest one, one apart at
+most. The ``BARRIER`` bits of the waiting warps must read 1 up to the earliest
+cycle of the group's last count and 0 from two cycles after its latest cycle,
+when the release must have happened. In between they may read either, but one
+read must show them all equal, because they leave together. A selection of a
+waiting warp before its group's last count fails. In
+``make test ONLY='^warp_state_reads$'`` the window left open was 2 cycles at
+most. In a run with the end of the window moved one cycle earlier the test
+failed, so the bound is reached.
 
 5.6 Fetch and Shared Dispatch Order
 -----------------------------------
@@ -796,8 +802,9 @@ Cover property                   Event
                                  ``WARP_HALTED`` in the cycle of a record push.
 ``c_read_at_load_error``         A judged read of ``WARP_HALTED`` in the cycle of
                                  a load error.
-``c_release_read``               A read of ``WARP_BARRIER`` that shows a barrier
-                                 release.
+``c_release_read``               A judged read of ``WARP_BARRIER`` that shows 0
+                                 for warps released from a barrier, before their
+                                 next selection.
 ===============================  =================================================
 
 7. Performance Measurement

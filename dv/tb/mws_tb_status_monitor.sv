@@ -7,7 +7,9 @@ module mws_tb_status_monitor
   import mws_pkg::*;
   import mws_dpi_pkg::*;
   import mws_tb_pkg::*;
-(
+#(
+    parameter int unsigned NUM_SCHED = 1
+) (
            mws_trace_if.monitor                  trace,
     input  int                                   cycle,
     input  logic                                 enable,
@@ -17,6 +19,12 @@ module mws_tb_status_monitor
     input  logic                                 done_valid,
     input  logic                                 done_ready,
     input  logic                [      WG_W-1:0] done_wg,
+    input  logic                [ NUM_SCHED-1:0] alu_req_valid,
+    input  logic                [ NUM_SCHED-1:0] alu_req_ready,
+    input  logic [NUM_SCHED-1:0][    WARP_W-1:0] alu_req_warp,
+    input  logic                                 sfu_req_valid,
+    input  logic                                 sfu_req_ready,
+    input  logic                [    WARP_W-1:0] sfu_req_warp,
     input  logic                                 lsu_req_valid,
     input  logic                                 lsu_req_ready,
     input  logic                                 lsu_req_store,
@@ -85,6 +93,19 @@ module mws_tb_status_monitor
   int              wg_expected    [NUM_WG];
   int              wg_launched    [NUM_WG];
   int              last_arrival   [NUM_WG];
+  int              held           [NUM_WARPS];
+  int              counted_event  [NUM_WARPS];
+  bit              lo_known       [NUM_WARPS];
+  bit              hi_known       [NUM_WARPS];
+  bit              released_bound [NUM_WARPS];
+  int              group_lo       [NUM_WG];
+  int              group_hi       [NUM_WG];
+  int              pending_lo     [NUM_WG];
+  int              pending_hi     [NUM_WG];
+  int unsigned     release_one_reads;
+  int unsigned     release_zero_reads;
+  int unsigned     early_releases;
+  int              widest_window;
   int              last_one_seen  [NUM_WG];
   int              first_zero_seen[NUM_WG];
   int unsigned     releases;
@@ -97,6 +118,10 @@ module mws_tb_status_monitor
   initial begin
     read_errors = 0;
     releases    = 0;
+    release_one_reads  = 0;
+    release_zero_reads = 0;
+    early_releases     = 0;
+    widest_window      = 0;
     longest_one   = NO_CYCLE;
     earliest_zero = -NO_CYCLE;
     foreach (hits[e, k]) hits[e][k] = 0;
@@ -139,6 +164,72 @@ module mws_tb_status_monitor
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Arrival and finish counts
+  // ---------------------------------------------------------------------------
+  // A warp's arrival or finish is counted in the first cycle in which no
+  // collector or dispatch register holds an instruction of it, which the
+  // monitor follows from the selections and the pipe transfers. Whether that
+  // can be the cycle of the BAR or EXIT itself is left open, so each count has
+  // an earliest and a latest cycle. A barrier releases no earlier than the
+  // earliest cycle of the last count and no later than the cycle after its
+  // latest one.
+  function automatic void start_count(int warp);
+    int group;
+    group = int'(warp_wg[warp]);
+    if (!lo_known[warp]) pending_lo[group]--;
+    if (!hi_known[warp]) pending_hi[group]--;
+    counted_event[warp] = cycle;
+    lo_known[warp]      = held[warp] == 0;
+    hi_known[warp]      = 1'b0;
+    if (lo_known[warp] && cycle > group_lo[group]) group_lo[group] = cycle;
+    if (!lo_known[warp]) pending_lo[group]++;
+    pending_hi[group]++;
+  endfunction
+
+  // Called at the start of a cycle, before its selections and transfers
+  function automatic void settle_count(int warp, bit forced);
+    int group;
+    group = int'(warp_wg[warp]);
+    if (held[warp] != 0 && !forced) return;
+    if (!lo_known[warp]) begin
+      lo_known[warp] = 1'b1;
+      pending_lo[group]--;
+      if (forced) begin
+        if (counted_event[warp] > group_lo[group]) group_lo[group] = counted_event[warp];
+      end else if (cycle > group_lo[group]) begin
+        group_lo[group] = cycle;
+      end
+    end
+    if (!hi_known[warp] && (forced || cycle > counted_event[warp])) begin
+      hi_known[warp] = 1'b1;
+      pending_hi[group]--;
+      if (cycle > group_hi[group]) group_hi[group] = cycle;
+    end
+  endfunction
+
+  function automatic bit release_possible(int group);
+    return pending_lo[group] == 0 && group_lo[group] < cycle;
+  endfunction
+
+  function automatic void bound_release(int group);
+    known_e value;
+    if (last_arrival[group] == NO_CYCLE) return;
+    if (!release_possible(group)) begin
+      value = KNOWN_1;
+    end else if (pending_hi[group] == 0 && cycle >= group_hi[group] + 2) begin
+      if (group_hi[group] + 1 - group_lo[group] > widest_window)
+        widest_window = group_hi[group] + 1 - group_lo[group];
+      close_round(group, "bound");
+      return;
+    end else begin
+      value = EITHER;
+    end
+    foreach (member[w]) begin
+      if (member[w] && int'(warp_wg[w]) == group && waiting[w]) known[STATE_BARRIER][w] = value;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Barrier rounds
   // ---------------------------------------------------------------------------
   // Release needs every warp of the group launched and arrived or finished, so
@@ -177,6 +268,7 @@ module mws_tb_status_monitor
       if (member[w] && int'(warp_wg[w]) == group && waiting[w]) begin
         waiting[w]              = 1'b0;
         known[STATE_BARRIER][w] = KNOWN_0;
+        released_bound[w]       = how == "bound";
       end
       if (member[w] && int'(warp_wg[w]) == group) done_in_round[w] = exited[w];
     end
@@ -233,6 +325,11 @@ module mws_tb_status_monitor
       end
       if (target == STATE_BARRIER && waiting[w] && value[w] === 1'b1)
         last_one_seen[warp_wg[w]] = cycle;
+      if (target == STATE_BARRIER && waiting[w] && known[target][w] == KNOWN_1 &&
+          last_arrival[warp_wg[w]] != NO_CYCLE && cycle > last_arrival[warp_wg[w]])
+        release_one_reads++;
+      if (target == STATE_BARRIER && released_bound[w] && known[target][w] == KNOWN_0)
+        release_zero_reads++;
     end
     if (target == STATE_BARRIER) begin
       foreach (group_seen[g]) if (group_seen[g] && !group_value[g]) close_round(g, "read");
@@ -255,7 +352,7 @@ module mws_tb_status_monitor
 
     push_reads  = hits[EVENT_PUSH][1];
     error_reads = hits[EVENT_LOAD_ERROR][1];
-    released    = releases;
+    released    = int'(release_zero_reads);
     if (!trace.rst_n) begin
       foreach (member[w]) begin
         set_all(w, KNOWN_0);
@@ -266,11 +363,19 @@ module mws_tb_status_monitor
         writes[w]        = 0;
         waiting[w]       = 1'b0;
         done_in_round[w] = 1'b0;
+        held[w]          = 0;
+        lo_known[w]      = 1'b1;
+        hi_known[w]      = 1'b1;
+        released_bound[w] = 1'b0;
         foreach (event_cycle[e]) event_cycle[e][w] = NO_CYCLE;
       end
       foreach (wg_open[g]) begin
         wg_open[g]      = 1'b0;
         last_arrival[g] = NO_CYCLE;
+        group_lo[g]     = NO_CYCLE;
+        group_hi[g]     = NO_CYCLE;
+        pending_lo[g]   = 0;
+        pending_hi[g]   = 0;
       end
       foreach (read_cycle[r]) read_cycle[r] = NO_CYCLE;
     end else begin
@@ -291,16 +396,29 @@ module mws_tb_status_monitor
       end
       if (trace.fault_push) note_event(EVENT_PUSH, int'(trace.fault_rec.warp));
 
-      // What the events prove about the start of the cycle. A launch finds
-      // its slot free, and a selection after a barrier follows the release.
-      if (trace.launch_fire) set_all(int'(trace.launch_warp), KNOWN_0);
-      for (int s = 0; s < $bits(trace.issue_valid); s++) begin
-        if (trace.issue_valid[s] && waiting[trace.issue_warp[s]] && member[trace.issue_warp[s]])
-          close_round(int'(warp_wg[trace.issue_warp[s]]), "selection");
+      // Counts settled by the start of this cycle
+      foreach (member[w]) begin
+        if (member[w] && (!lo_known[w] || !hi_known[w])) settle_count(w, 1'b0);
       end
 
+      // What the events prove about the start of the cycle. A launch finds
+      // its slot free, and a selection after a barrier follows the release,
+      // which must not come before the last count of its group.
+      if (trace.launch_fire) set_all(int'(trace.launch_warp), KNOWN_0);
+      for (int s = 0; s < $bits(trace.issue_valid); s++) begin
+        warp = int'(trace.issue_warp[s]);
+        if (trace.issue_valid[s] && waiting[warp] && member[warp]) begin
+          if (!release_possible(int'(warp_wg[warp]))) begin
+            early_releases++;
+            $display("ERROR status: warp %0d of workgroup %0d selected at cycle %0d before the last arrival or finish of its group was counted",
+                     warp, warp_wg[warp], cycle);
+          end
+          close_round(int'(warp_wg[warp]), "selection");
+        end
+      end
+      foreach (last_arrival[g]) bound_release(g);
+
       // Reads of this cycle
-      released = releases;
       if (enable && apb_psel && apb_penable && !apb_pwrite) begin
         case (apb_paddr)
           REG_WARP_OCCUPIED: judge_read(STATE_OCCUPIED, apb_prdata);
@@ -320,6 +438,10 @@ module mws_tb_status_monitor
         has_record[warp]    = launch_mask == '0;
         loads[warp]         = 0;
         writes[warp]        = 0;
+        held[warp]          = 0;
+        lo_known[warp]      = 1'b1;
+        hi_known[warp]      = 1'b1;
+        released_bound[warp] = 1'b0;
         waiting[warp]       = 1'b0;
         done_in_round[warp] = exited[warp];
         if (exited[warp]) known[STATE_HALTED][warp] = EITHER;
@@ -328,6 +450,10 @@ module mws_tb_status_monitor
           wg_expected[launch_wg]  = int'(launch_wg_size);
           wg_launched[launch_wg]  = 0;
           last_arrival[launch_wg] = NO_CYCLE;
+          group_lo[launch_wg]     = NO_CYCLE;
+          group_hi[launch_wg]     = NO_CYCLE;
+          pending_lo[launch_wg]   = 0;
+          pending_hi[launch_wg]   = 0;
         end
         wg_launched[launch_wg]++;
         check_round(int'(launch_wg));
@@ -350,11 +476,13 @@ module mws_tb_status_monitor
           known[STATE_BARRIER][warp] = KNOWN_1;
           waiting[warp]       = 1'b1;
           done_in_round[warp] = 1'b1;
+          start_count(warp);
           check_round(int'(warp_wg[warp]));
         end else if (issue_opcode[s] == OP_EXIT) begin
           known[STATE_HALTED][warp] = KNOWN_1;
           exited[warp]        = 1'b1;
           done_in_round[warp] = 1'b1;
+          start_count(warp);
           check_round(int'(warp_wg[warp]));
         end
       end
@@ -372,6 +500,7 @@ module mws_tb_status_monitor
               known[STATE_BARRIER][warp] = EITHER;
             end
             done_in_round[warp] = 1'b1;
+            start_count(warp);
             check_round(int'(warp_wg[warp]));
           end
           has_record[warp] = 1'b1;
@@ -384,9 +513,23 @@ module mws_tb_status_monitor
         loads[lsu_req_warp]++;
       end
 
+      // Instructions in collectors and dispatch registers
+      for (int s = 0; s < $bits(trace.issue_valid); s++) begin
+        if (!trace.issue_valid[s]) continue;
+        released_bound[trace.issue_warp[s]] = 1'b0;
+        if (!trace.issue_elided[s] && !(issue_opcode[s] inside {OP_NOP, OP_EXIT, OP_BAR, OP_BRA}))
+          held[trace.issue_warp[s]]++;
+      end
+      for (int port = 0; port < NUM_SCHED; port++) begin
+        if (alu_req_valid[port] && alu_req_ready[port]) held[alu_req_warp[port]]--;
+      end
+      if (sfu_req_valid && sfu_req_ready) held[sfu_req_warp]--;
+      if (lsu_req_valid && lsu_req_ready) held[lsu_req_warp]--;
+
       // A record push frees its slot from the next cycle
       if (trace.fault_push) begin
         warp = int'(trace.fault_rec.warp);
+        if (member[warp]) settle_count(warp, 1'b1);
         set_all(warp, KNOWN_0);
         member[warp]     = 1'b0;
         has_record[warp] = 1'b0;
@@ -403,19 +546,9 @@ module mws_tb_status_monitor
         end
       end
 
-      // From the cycle after the last arrival or finish the release may
-      // have happened
-      foreach (last_arrival[g]) begin
-        if (last_arrival[g] != NO_CYCLE) begin
-          foreach (member[w]) begin
-            if (member[w] && int'(warp_wg[w]) == g && waiting[w]) known[STATE_BARRIER][w] = EITHER;
-          end
-        end
-      end
-
       hit_push_read    <= hits[EVENT_PUSH][1] != push_reads;
       hit_error_read   <= hits[EVENT_LOAD_ERROR][1] != error_reads;
-      hit_release_read <= releases != released;
+      hit_release_read <= int'(release_zero_reads) != released;
 
       // Every slot of a completed workgroup has been freed
       if (done_valid && done_ready) begin
@@ -435,8 +568,11 @@ module mws_tb_status_monitor
     names = '{"launch", "BAR", "EXIT", "load error", "record push"};
     $display("STATUS reads WARP_OCCUPIED %0d, WARP_BARRIER %0d, WARP_HALTED %0d, barrier releases %0d",
              reads[STATE_OCCUPIED], reads[STATE_BARRIER], reads[STATE_HALTED], releases);
-    $display("STATUS BARRIER bits after the last arrival or finish of their group: read 1 up to %0d cycles after it, read 0 from %0d cycles after it",
-             longest_one, earliest_zero);
+    $display("STATUS BARRIER bits after the last BAR or EXIT of their group: read 1 up to %0d cycles after it%s",
+             longest_one, (earliest_zero == -NO_CYCLE) ? "" :
+             $sformatf(", read 0 from %0d cycles after it while the release was open", earliest_zero));
+    $display("STATUS release: judged bits 1 after the last BAR or EXIT %0d, judged bits 0 after the release bound %0d, selections before the last count %0d, widest open window %0d cycles",
+             release_one_reads, release_zero_reads, early_releases, widest_window);
     for (int e = 0; e < NUM_EVENTS; e++) begin
       $display("STATUS %s: judged reads one cycle before %0d, in the cycle %0d, one cycle after %0d",
                names[e], hits[e][0], hits[e][1], hits[e][2]);
@@ -450,10 +586,12 @@ module mws_tb_status_monitor
     for (int e = 0; e < NUM_EVENTS; e++) begin
       for (int k = 0; k < 3; k++) if (hits[e][k] == 0) count++;
     end
+    if (release_one_reads == 0) count++;
+    if (release_zero_reads == 0) count++;
     return count;
   endfunction
 
-  assign errors = read_errors;
+  assign errors = read_errors + int'(early_releases);
 
   // Cover points
   c_read_at_push : cover property (@(posedge trace.clk) disable iff (!trace.rst_n) hit_push_read);

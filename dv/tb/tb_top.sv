@@ -694,7 +694,9 @@ module tb
       .errors         (order_errors)
   );
 
-  mws_tb_status_monitor u_status_monitor (
+  mws_tb_status_monitor #(
+      .NUM_SCHED(NUM_SCHED)
+  ) u_status_monitor (
       .trace         (trace),
       .cycle         (cycle),
       .enable        (status_enable),
@@ -704,6 +706,12 @@ module tb
       .done_valid    (done_valid),
       .done_ready    (done_ready),
       .done_wg       (done_wg),
+      .alu_req_valid (alu_req_valid),
+      .alu_req_ready (alu_req_ready),
+      .alu_req_warp  (alu_req_warp),
+      .sfu_req_valid (sfu_req_valid),
+      .sfu_req_ready (sfu_req_ready),
+      .sfu_req_warp  (sfu_req_warp),
       .lsu_req_valid (lsu_req_valid),
       .lsu_req_ready (lsu_req_ready),
       .lsu_req_store (lsu_req_store),
