@@ -688,17 +688,23 @@ the next cycle must then come from the scheduler that the alternation
 favours. The parity of the alternation is taken from the first judged
 meeting, and every meeting, judged or not, changes it. A taken branch, a fault,
 a load error or a response with both park slots taken ends the judging,
-because the buffer model no longer holds.
+because the buffer model no longer holds. In
+``make test ONLY='^fetch_meet$'`` all 77 (seed 1) and 87 (seed 2) meetings
+were judged, and the schedulers won them in turn.
 
 For the shared SFU and LSU dispatch registers the monitor keeps each warp's
-selected instructions in program order until they show at their pipe port. An
-instruction counts as complete 26 cycles after its selection, the bank wait
-bound of variant B (23 cycles, Malvasia-WS Architecture, section 7) with the
-select and read cycles, and no earlier than 4 cycles after the older
+selected instructions in program order until they show at their pipe port.
+The Interface Specification does not say when a collector is complete, so the
+monitor takes an instruction as complete 26 cycles after its selection, the
+bank wait bound of variant B (23 cycles, Malvasia-WS Architecture, section 7)
+with the select and read cycles, and no earlier than 4 cycles after the older
 instruction of its warp left. Instructions whose sources had a write pending
 at selection are not judged. When a new request shows at the SFU or LSU port,
 no older complete instruction of that pipe may still wait. Two collectors
-allocated in one cycle must follow one parity of the alternating bit.
+allocated in one cycle must follow one parity of the alternating bit. In
+``make test ONLY='^shared_pipe_order$'`` 62 and 67 SFU moves and 88 and 110
+LSU moves (seeds 1 and 2) were judged against a complete collector of the
+other scheduler, and 2 and 4 ties.
 
 5.7 Completion Order
 --------------------
@@ -707,8 +713,9 @@ allocated in one cycle must follow one parity of the alternating bit.
 workgroups with ``CTRL.ISSUE_EN`` at 0, so every warp holds its EXIT, and then
 sets ``ISSUE_EN``. The schedulers run their warps oldest first, so the EXITs
 fall one (variant A) or two (variant B) to a cycle, in an order the launch
-list sets. Warps that run only an EXIT drain a fixed time after it, so EXITs
-of one cycle are completions of one cycle. For two workgroups where the lower
+list sets. The check assumes that warps which run only an EXIT, with nothing
+outstanding, drain a fixed number of cycles after it, so that EXITs of one
+cycle are completions of one cycle. For two workgroups where the lower
 index made its EXIT no later than the higher, the lower must be transferred
 first. In rounds 1, 2 and 4 the sink holds ``done_ready`` low until
 ``WARP_OCCUPIED`` reads 0. The held offer must then transfer first and the
