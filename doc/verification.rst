@@ -21,7 +21,8 @@ Component                    Role
 ``mws_tb_dispatcher``        Drives the launch port from the model's launch list
                              and keeps workgroup indices unused until their
                              completion has been taken.
-``mws_tb_done_sink``         Drives ``done_ready`` with a set probability.
+``mws_tb_done_sink``         Drives ``done_ready`` with a set probability, or
+                             holds it low.
 ``mws_tb_icache``            Instruction cache with random latency and response
                              order. Words and fetch errors come from the model.
 ``mws_tb_alu``               One per ALU port. Computes lanes through the model
@@ -46,6 +47,12 @@ Component                    Role
 ``mws_tb_perf``              Issue and ALU counts over the measured window.
 ``mws_tb_meet_monitor``      Requests that meet in one cycle, their checks and
                              cover points (section 6).
+``mws_tb_order_monitor``     Fetch choices at meetings of the two schedulers
+                             and moves into the shared SFU and LSU dispatch
+                             registers (section 5.6).
+``mws_tb_status_monitor``    Every read of ``WARP_OCCUPIED``, ``WARP_BARRIER``
+                             and ``WARP_HALTED`` against the events of the
+                             ports and the trace (section 5.5).
 ===========================  ====================================================
 
 The pool check follows each warp's instruction buffer from the fetch ports,
@@ -275,6 +282,19 @@ Test                         Var.     Seeds  Covers
                                              load its next instruction reads lands
                                              second, with aged launch candidates
                                              waiting (sections 9.1, 9.4).
+``fetch_meet``               B        2      Fetch choices of the two schedulers
+                                             meeting after barrier releases
+                                             (sections 3.5, 13).
+``shared_pipe_order``        B        2      SFU and LSU instructions of both
+                                             schedulers waiting for the shared
+                                             dispatch registers (section 13).
+``done_order``               A, B     1      Workgroups completing together and
+                                             while an offer is held (sections 3.4,
+                                             13).
+``warp_state_reads``         A, B     2      Warp status registers read through
+                                             launches, barriers, exits, load errors
+                                             and record pushes (sections 11.7, 11.9,
+                                             11.10, 13).
 ===========================  =======  =====  ========================================
 
 The pool tests (``double_wake``, ``launch_half_choice``, ``aged_promotion``,
@@ -284,8 +304,9 @@ and ``random_stress``) fail when the situation they build never arose, because
 the rule they aim at was then not checked. The counts behind that decision are
 printed as ``POOL`` lines. The six meeting tests from ``fault_pop_race`` to
 ``barrier_zero_launch`` fail in the same way, with their counts printed as
-``MEET`` lines. The following table gives the situation each of the newer
-tests must reach at least once.
+``MEET`` lines, and so do ``fetch_meet``, ``shared_pipe_order`` and
+``warp_state_reads``, with ``ORDER`` and ``STATUS`` lines. The following table
+gives the situation each of the newer tests must reach at least once.
 
 ===========================  ====================================================
 Test                         Situation counted
@@ -333,6 +354,14 @@ Test                         Situation counted
 ``elided_two_writes``        A wake bound judged from a write that restarted a
                              wake candidate without a head, with an aged launch
                              candidate waiting.
+``fetch_meet``               10 judged fetch meetings (section 5.6).
+``shared_pipe_order``        10 moves into each of the shared SFU and LSU
+                             dispatch registers with a complete collector of the
+                             other scheduler waiting (section 5.6).
+``warp_state_reads``         For each of launch, BAR, EXIT, load error and
+                             record push, a judged read of its register in the
+                             cycle before the event, in its cycle and in the
+                             cycle after, and one barrier release.
 ===========================  ====================================================
 
 The collector and pipe state behind these counts is kept from the trace and
@@ -397,9 +426,12 @@ Meeting                               Reached by, and check
 ====================================  ================================================
 Register read and a hardware update   ``fault_pop_race`` and the background reads of
                                       the random tests, for ``STATUS``, the head
-                                      record and ``WARP_ACTIVE``. The other
-                                      ``WARP_*`` registers are not checked to the
-                                      cycle.
+                                      record and ``WARP_ACTIVE``.
+                                      ``warp_state_reads`` for ``WARP_OCCUPIED``,
+                                      ``WARP_BARRIER`` and ``WARP_HALTED`` (section
+                                      5.5). The cycle of a barrier release is not
+                                      seen at the ports and is bounded to a window
+                                      of 2 cycles.
 ``CTRL`` write and a selection, a     ``issue_enable`` (``a_issue_blocked``),
 counted event or ``irq``              ``apb_regs`` counter timing, the ``irq`` check
                                       in every test
@@ -416,7 +448,8 @@ together
 APB write to a counter and its        ``apb_regs``, counter timing
 increment
 Counter ``LO`` read and an increment  ``apb_regs``, counter timing. The carry into
-                                      ``HI`` needs 2^32 cycles and is not reached.
+                                      ``HI`` needs 2^32 cycles and is checked on
+                                      the register unit alone (section 4.2).
 Fault push and ``FAULT_POP`` write    ``fault_pop_race``, ``record_push_order``, the
                                       queue shadow, the ``fq`` proof
 Several warps ready to push a record  ``record_push_order``, record order check
@@ -441,8 +474,9 @@ slots of one workgroup                (``c_launch_at_barrier``), counted as a la
                                       or waits at the barrier. The counting cycle is
                                       not on the trace. The release is checked
                                       through the model and the watchdogs.
-Several workgroups complete           Random tests. The model checks each completion,
-                                      not the order of the offers.
+Several workgroups complete           ``done_order``, completion order check
+                                      (section 5.7). The random tests check each
+                                      completion, not the order of the offers.
 Completion transfer and the           ``smoke`` and ``cmp_guard`` in variant B,
 completion of another workgroup       ``random_faults`` (``c_offer_after_transfer``).
                                       The monitor checks that the offer after a
@@ -476,10 +510,9 @@ fetch                                 checks it, and the monitor checks every ta
                                       responses of its warp (``cmp_guard``,
                                       ``divergent_fault``, ``park_full_drop``,
                                       random tests).
-Both schedulers issue a warp that     Tests of variant B, counted as a fetch request
-fetch can choose                      for one of the two warps in the next cycle.
-                                      Whether both could be chosen is not visible,
-                                      so the alternation is not checked.
+Both schedulers issue a warp that     ``fetch_meet``, fetch order check (section
+fetch can choose                      5.6). Other tests of variant B reach it
+                                      unchecked.
 Fetch response and the issue that     Every test (``c_response_parked_by_issue``).
 empties its warp's buffer             The monitor checks that the warp selects again
                                       no earlier than two cycles after the response.
@@ -550,10 +583,12 @@ pipe                                  another instruction for its pipe is held.
                                       Completeness is not visible. The monitor checks
                                       that each warp reaches its pipes in selection
                                       order.
-Both schedulers offer to the SFU or   Random tests of variant B
-LSU                                   (``c_shared_pipe_offer``), counted when work of
-                                      the other scheduler waits for the pipe. The
-                                      order between the schedulers is not checked.
+Both schedulers offer to the SFU or   ``shared_pipe_order``, shared dispatch order
+LSU                                   check (section 5.6), and random tests of
+                                      variant B (``c_shared_pipe_offer``), counted
+                                      when work of the other scheduler waits for
+                                      the pipe. Collectors whose sources were
+                                      pending at selection are not judged.
 Request transfer and the next         Every test (``c_back_to_back_requests``), on
 instruction for the same pipe         the ALU and LSU ports. The SFU takes one
                                       request every 4 cycles.
@@ -572,6 +607,21 @@ tag
 Both schedulers claim the load tag    ``tag_reserve_both``, tag reservation check
 reservation
 ====================================  ================================================
+
+4.2 Counter Carry
+-----------------
+
+The carry of a counter from ``LO`` into ``HI`` needs 2^32 counted events.
+Counters cannot be written or preset (Malvasia-WS Interface Specification,
+sections 11.15 and 13), so no top-level test reaches it. The unit testbench
+``counter`` (``dv/unit/counter``) runs the register unit alone for 2^32
+cycles, with an idle block around it and its ALU port taking a request in
+every cycle, so that ``CYCLES``, ``ALU_BUSY`` and ``STALL_NO_WARP`` all count
+in every cycle. It then reads them in turn as ``LO`` then ``HI``, 24 times
+across the carry. Every pair must give the 48-bit count of its ``LO`` access
+cycle. Only the counters of scheduler 0 at variant A size are run this way.
+The test runs in ``make test`` and took 3 min 39 s on the simulator with
+``make test ONLY='^unit:counter$'``.
 
 5. Checkers
 ===========
@@ -642,6 +692,10 @@ Meetings                            No launch takes a slot in the cycle its
 First cycle after reset             Launch, ``sfu_rsp_ready`` and
                                     ``lsu_rsp_ready`` are taken.
 Watchdogs                           ``max_cycles`` and ``idle_limit``.
+Warp status reads                   Section 5.5, in ``warp_state_reads``.
+Fetch and shared dispatch order     Section 5.6, in ``fetch_meet`` and
+                                    ``shared_pipe_order``.
+Completion order                    Section 5.7, in ``done_order``.
 ==================================  ===============================================
 
 5.1 Wake Bound
@@ -723,6 +777,94 @@ cycle and the warp judged is another one.
 Beside the dependency-ready window the checker keeps a second window that
 ignores the collector clause. The ``POOL`` lines give the number of waits over
 16 cycles that only the collector clause exempts, and the longest of them.
+
+5.5 Warp Status Reads
+---------------------
+
+The status monitor keeps each bit of ``WARP_OCCUPIED``, ``WARP_BARRIER`` and
+``WARP_HALTED`` as known 0, known 1 or either, and judges every read of the
+three registers on the state at the start of its access cycle. The following
+table gives the events that settle a bit.
+
+======================  ==================================================
+Event in cycle *t*      State
+======================  ==================================================
+Launch into slot *w*    All three bits 0 in cycle *t*, ``OCCUPIED`` 1 from
+                        *t* + 1.
+BAR takes effect        ``BARRIER`` 1 from *t* + 1.
+EXIT takes effect       ``HALTED`` 1 from *t* + 1.
+Load error of a live    ``HALTED`` 1 from *t* + 1, and ``OCCUPIED`` 1 until
+warp                    its record is pushed.
+Record push             All three bits 0 from *t* + 1.
+Completion transfer     All three bits of the group's warps 0 from *t* + 1.
+======================  ==================================================
+
+A warp that left without a record may drain in any cycle once its loads are
+back and its results written, so its ``OCCUPIED`` and ``HALTED`` bits are then
+either, until a read shows 0. Precise faults are not on the trace, so the test
+program has none.
+
+An arrival or finish is counted in the first cycle in which no collector or
+dispatch register holds an instruction of the warp. The monitor follows the
+instructions of each warp from their selection to the transfer at their pipe
+port. Whether the count can fall in the cycle of the BAR or EXIT itself is not
+stated, so each count has an earliest cycle and a latest one, one apart at
+most. The ``BARRIER`` bits of the waiting warps must read 1 up to the earliest
+cycle of the group's last count and 0 from two cycles after its latest cycle,
+when the release must have happened. In between they may read either, but one
+read must show them all equal, because they leave together. A selection of a
+waiting warp before its group's last count fails. In
+``make test ONLY='^warp_state_reads$'`` the window left open was 2 cycles at
+most. In a run with the end of the window moved one cycle earlier the test
+failed, so the bound is reached.
+
+5.6 Fetch and Shared Dispatch Order
+-----------------------------------
+
+The order monitor keeps a model of each warp's instruction buffer from the
+launch PC, the fetch responses and the issue events. A warp can be chosen for
+the port in a cycle when it issues, is live, shows no request outstanding and
+the issue empties its buffer or leaves an entry without control effect. A
+fetch meeting is a cycle in which both schedulers issue such a warp. It is
+judged when no other live warp waits with an empty buffer, and the request of
+the next cycle must then come from the scheduler that the alternation
+favours. The parity of the alternation is taken from the first judged
+meeting, and every meeting, judged or not, changes it. A taken branch, a fault,
+a load error or a response with both park slots taken ends the judging,
+because the buffer model no longer holds. In
+``make test ONLY='^fetch_meet$'`` all 77 (seed 1) and 87 (seed 2) meetings
+were judged, and the schedulers won them in turn.
+
+For the shared SFU and LSU dispatch registers the monitor keeps each warp's
+selected instructions in program order until they show at their pipe port.
+The Interface Specification does not say when a collector is complete, so the
+monitor takes an instruction as complete 26 cycles after its selection, the
+bank wait bound of variant B (23 cycles, Malvasia-WS Architecture, section 7)
+with the select and read cycles, and no earlier than 4 cycles after the older
+instruction of its warp left. Instructions whose sources had a write pending
+at selection are not judged. When a new request shows at the SFU or LSU port,
+no older complete instruction of that pipe may still wait. Two collectors
+allocated in one cycle must follow one parity of the alternating bit. In
+``make test ONLY='^shared_pipe_order$'`` 62 and 67 SFU moves and 88 and 110
+LSU moves (seeds 1 and 2) were judged against a complete collector of the
+other scheduler, and 2 and 4 ties.
+
+5.7 Completion Order
+--------------------
+
+``done_order`` runs its own flow. Each of four rounds launches eight one-warp
+workgroups with ``CTRL.ISSUE_EN`` at 0, so every warp holds its EXIT, and then
+sets ``ISSUE_EN``. The schedulers run their warps oldest first, so the EXITs
+fall one (variant A) or two (variant B) to a cycle, in an order the launch
+list sets. The check assumes that warps which run only an EXIT, with nothing
+outstanding, drain a fixed number of cycles after it, so that EXITs of one
+cycle are completions of one cycle. For two workgroups where the lower
+index made its EXIT no later than the higher, the lower must be transferred
+first. In rounds 1, 2 and 4 the sink holds ``done_ready`` low until
+``WARP_OCCUPIED`` reads 0. The held offer must then transfer first and the
+others follow in index order. Round 4 raises ``done_ready`` for one cycle in
+five, and an offer must still be shown at the end of each gap while
+completions remain.
 
 6. Cover Points
 ===============
@@ -830,6 +972,28 @@ The monitor keeps its own view of the collectors, as the pool checker does: an
 instruction holds a collector from its issue event until its warp and PC first
 show on the request port of its pipe. It keeps, per register, the selected
 writers whose write has not been seen, and drops a failed load from that list.
+
+The order and status monitors declare the cover properties below. They count
+only in the tests that enable the monitor's judging.
+
+===============================  =================================================
+Cover property                   Event
+===============================  =================================================
+``c_fetch_meeting_judged``       A fetch meeting of the two schedulers judged
+                                 (variant B).
+``c_sfu_move_judged``            A move into the shared SFU dispatch register with
+                                 a complete collector of the other scheduler
+                                 waiting (variant B).
+``c_lsu_move_judged``            The same for the shared LSU dispatch register
+                                 (variant B).
+``c_read_at_push``               A judged read of ``WARP_OCCUPIED`` or
+                                 ``WARP_HALTED`` in the cycle of a record push.
+``c_read_at_load_error``         A judged read of ``WARP_HALTED`` in the cycle of
+                                 a load error.
+``c_release_read``               A judged read of ``WARP_BARRIER`` that shows 0
+                                 for warps released from a barrier, before their
+                                 next selection.
+===============================  =================================================
 
 7. Performance Measurement
 ==========================
