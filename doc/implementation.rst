@@ -11,10 +11,9 @@ as netlists in the simulator. The units that ``mws_core`` instantiates stay
 modules of the synthesized netlist, so that each can be laid out and proved on
 its own.
 
-The figures of this report were taken on the RTL before the last scheduling
-changes (review cases S18, S24 and S25 and the order at the top wait count, in
-the pool, scoreboard, issue and fetch units). They have not been taken again
-on the RTL of this tree.
+The figures of sections 2.1 to 2.3, 3, 6.1, 6.2 and 7 were taken on the RTL
+of release 1.0, by the make targets named with them. Sections 2.4, 2.5 and 4
+give earlier runs on earlier RTL, as each of them states.
 
 The following table lists the make targets behind the figures. None of them
 runs in CI. The tools that run each step, and their versions, are listed in
@@ -44,8 +43,9 @@ register file macro library, with the constraints of ``syn/mws.sdc``. It builds
 for speed by default, at a period of its own, and the layout estimate of
 synthesis (wires, clock tree and buffers at the ports) puts that period at
 about half the 3.0 ns clock in both variants. The 13 units of the core are kept
-as modules of the netlist. Two runs on the same tree gave the same netlist,
-byte for byte, in each variant.
+as modules of the netlist. On the RTL before the last scheduling changes, two
+runs on the same tree gave the same netlist, byte for byte, in each variant.
+That was not repeated on the RTL of release 1.0.
 
 Two kinds of timing figure are given. The layout estimate covers the whole
 design only. The path report takes ideal clocks and unbuffered nets, and its
@@ -60,19 +60,22 @@ The following table gives the figures of each variant.
 =============================================  ======================  ======================
 Figure (``make synth``, slow corner, 3.0 ns)   Variant A               Variant B
 =============================================  ======================  ======================
-Cells, macros included                         297,955                 432,106
-Flip-flops                                     45,936                  61,878
-Area, of which 128 register file macros        75,599 um2, 35,224 um2  95,331 um2, 35,224 um2
-Period by the layout estimate of synthesis     1,480 ps                1,485 ps
-Worst slack, path report before buffering      +775.2 ps               +770.2 ps
-Worst register-to-register slack, same report  +1,082.2 ps             +918.5 ps
+Cells, macros included                         306,307                 430,753
+Flip-flops                                     46,496                  62,182
+Area, of which 128 register file macros        76,680 um2, 35,224 um2  95,387 um2, 35,224 um2
+Period by the layout estimate of synthesis     1,451 ps                1,519 ps
+Worst slack, path report before buffering      +733.2 ps               +614.5 ps
+Worst register-to-register slack, same report  +1,014.5 ps             +1,037.3 ps
 =============================================  ======================  ======================
 
 The path report has no failing end in any group. Its worst path runs from an
-input into the scoreboard in both variants. The longest estimated path runs
-from a warp register of the collector unit through the arrival count of the
-lifecycle unit in variant A, and from the instruction buffer heads into the
-chain registers of the scoreboard in variant B. The counters, the fetch request
+input into a unit, from the load response tag into the candidate order of the
+pool in variant A and from the fetch response warp into the instruction
+buffer heads in variant B. The longest estimated path runs from the write
+targets of the write-back unit into the chain registers of the scoreboard in
+variant A, and from the instruction buffer heads into the same registers in
+variant B. Each run took about 25 minutes on 4 threads, the two variants side
+by side (``SYN_THREADS=4``), with 4.1 GB and 5.5 GB of peak memory. The counters, the fetch request
 outputs and the register file write mask failed in earlier runs and are now
 driven from registers.
 
@@ -82,25 +85,25 @@ driven from registers.
 The following table gives the figures of each unit from the same runs, taken
 from the cell report by module and the unit summary of ``make synth``. The
 worst slack is that of the path report over the register, macro and output
-ends of the unit. The outputs of the top have +778.3 ps (A) and +781.6 ps (B).
+ends of the unit. The outputs of the top have +748.7 ps (A) and +765.2 ps (B).
 
 ================================  =======  ============  ============  =============  =======  ============  ============  =============
 Unit                              Cells A  Flip-flops A  Area A (um2)  Worst slack A  Cells B  Flip-flops B  Area B (um2)  Worst slack B
 ================================  =======  ============  ============  =============  =======  ============  ============  =============
-``mws_fetch``                     8,379    1,239         1,083         +960.2 ps      8,324    1,294         1,135         +872.8 ps
-``mws_ibuffer``                   23,038   6,656         3,463         +814.8 ps      24,974   6,656         3,619         +803.9 ps
-``mws_predicate``                 26,585   4,608         3,679         +1,113.8 ps    34,110   4,608         4,600         +958.2 ps
-``mws_scoreboard``                64,732   4,576         8,194         +775.2 ps      68,173   4,576         8,704         +770.2 ps
-``mws_pool``                      9,063    784           1,074         +1,174.2 ps    5,066    528           616           +1,324.9 ps
-``mws_issue``                     24,710   333           2,754         +1,376.7 ps    20,073   344           2,213         +1,286.9 ps
-``mws_opc``                       34,224   6,752         5,077         +904.7 ps      92,410   13,537        13,702        +887.0 ps
-``mws_rf``                        11,477   2,356         36,855        +782.1 ps      17,746   4,432         37,769        +1,158.0 ps
-``mws_dispatch``                  23,083   4,963         3,499         +958.3 ps      36,233   6,591         5,484         +914.4 ps
-``mws_writeback``                 45,673   9,413         6,472         +1,068.0 ps    93,997   14,390        13,481        +1,001.3 ps
-``mws_lifecycle``                 19,677   3,101         2,619         +903.6 ps      19,527   3,101         2,624         +918.5 ps
-``mws_fault_queue``               1,543    426           228           +1,501.2 ps    1,539    426           228           +1,527.0 ps
-``mws_csr``                       3,335    729           474           +1,126.4 ps    6,233    1,395         897           +1,051.8 ps
-Outside the units (``mws_glue``)  2,436    0             127                          3,701    0             257
+``mws_fetch``                     8,368    1,239         1,088         +1,061.3 ps    8,772    1,294         1,173         +877.0 ps
+``mws_ibuffer``                   23,247   6,656         3,472         +796.0 ps      24,196   6,656         3,550         +614.5 ps
+``mws_predicate``                 27,247   4,608         3,728         +1,163.1 ps    34,542   4,608         4,654         +1,017.4 ps
+``mws_scoreboard``                70,778   4,576         8,892         +765.7 ps      72,418   4,576         9,096         +800.1 ps
+``mws_pool``                      11,223   848           1,296         +733.2 ps      6,491    592           754           +788.7 ps
+``mws_issue``                     25,190   829           2,901         +1,308.8 ps    19,360   584           2,213         +1,363.1 ps
+``mws_opc``                       34,212   6,752         5,075         +1,017.2 ps    92,623   13,537        13,719        +803.7 ps
+``mws_rf``                        11,546   2,356         36,856        +763.5 ps      17,662   4,432         37,753        +1,122.9 ps
+``mws_dispatch``                  22,097   4,963         3,477         +916.3 ps      35,831   6,591         5,435         +893.0 ps
+``mws_writeback``                 46,109   9,413         6,509         +1,075.3 ps    89,428   14,390        13,163        +900.9 ps
+``mws_lifecycle``                 18,876   3,101         2,553         +867.6 ps      18,872   3,101         2,563         +965.0 ps
+``mws_fault_queue``               1,540    426           228           +1,453.1 ps    1,533    426           227           +1,483.1 ps
+``mws_csr``                       3,330    729           476           +1,132.6 ps    6,391    1,395         904           +707.0 ps
+Outside the units (``mws_glue``)  2,544    0             132                          2,634    0             184
 ================================  =======  ============  ============  =============  =======  ============  ============  =============
 
 2.4 Kept Units
@@ -108,7 +111,8 @@ Outside the units (``mws_glue``)  2,436    0             127                    
 
 Keeping the units as modules costs little. The following table compares the
 netlist of variant A with and without them, both from ``make synth`` on the
-same tree. The flat netlist is built with ``SYN_KEEP_UNITS=`` left empty.
+RTL before the last scheduling changes (not run again on the RTL of release
+1.0). The flat netlist is built with ``SYN_KEEP_UNITS=`` left empty.
 With the units kept the layout estimate is 26 ps longer.
 
 ====================================  ===========  ======================
@@ -376,10 +380,12 @@ that compares every output bit of the RTL top and all 146 input pins of each of
 the 128 register file macros, with no compare point one-sided, open or
 skipped.
 
-The following table gives the proofs on 3 threads (``EQUIV_THREADS=3``),
-within the default budget of 3,600 s wall. The two proofs ran one after the
-other on a machine shared with other jobs, at a load average of 25 to 60
-during the proof of variant A and of 10 to 30 during that of variant B.
+The following table gives the proofs of the netlists of section 2.2 on 3
+threads (``EQUIV_THREADS=3``), with a budget of 5,400 s wall given on the
+command line (``EQUIV_BUDGET=5400``) against the default of 3,600 s, because
+the machine was shared with layout runs and simulations at a load average of
+10 to 80. Both proofs ended within the default budget. They ran one after the
+other.
 
 ==========================  ================  ================
 Proof (``make equiv-rtl``)  Variant A         Variant B
@@ -387,7 +393,7 @@ Proof (``make equiv-rtl``)  Variant A         Variant B
 Result                      equivalent        equivalent
 Output bits compared        3,372 of 3,372    5,000 of 5,000
 Macro pins compared         18,688 of 18,688  18,688 of 18,688
-CPU time, wall time         2,918 s, 3,225 s  1,438 s, 839 s
+CPU time, wall time         1,601 s, 2,990 s  1,529 s, 1,886 s
 ==========================  ================  ================
 
 6.2 Routed Netlists
@@ -426,9 +432,10 @@ passes when all of the following hold:
   ``apb_pready`` and ``apb_pslverr``) are known from the first clock edge after
   reset is released.
 
-The netlist of ``make synth``, with the 13 units of the core kept as modules,
-was run on the same RTL. The following table gives the figures. Both variants
-pass both seeds.
+The netlists of section 2.2, with the 13 units of the core kept as modules,
+were run on the same RTL. The following table gives the figures. Both variants
+pass both seeds, and the figures equal those of the netlists of the earlier
+RTL, whose changes the smoke test does not reach.
 
 ==================================================  ===================  =======================
 Run (``make gls``)                                  Variant A            Variant B

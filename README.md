@@ -125,17 +125,18 @@ measured by `make test` on the simulator (seed 1 unless stated).
 | Bank-conflict stall, random mix (`perf_random_mix`, 4 seeds)  | 8 % maximum | 1.3 to 1.5 %   | 0.6 to 1.5 %       |
 | Wake to eligible, slot free (wake-bound checker)              | 4 cycles    | checked        | checked            |
 
-The synthesis, layout, equivalence and netlist simulation figures below were
-taken on the RTL before the last scheduling changes. The following table
-summarizes synthesis at the ASAP7 slow corner for the 3.0 ns clock.
+The synthesis, equivalence and netlist simulation figures below were taken on
+the RTL of this release, and the layout figures on the RTL before the last
+scheduling changes. The following table summarizes synthesis at the ASAP7
+slow corner for the 3.0 ns clock.
 
 | Figure (`make synth`)                          | Variant A   | Variant B   |
 |------------------------------------------------|-------------|-------------|
-| Cells, macros included                         | 297,955     | 432,106     |
-| Flip-flops                                     | 45,936      | 61,878      |
-| Area, of which 35,224 um2 register file macros | 75,599 um2  | 95,331 um2  |
-| Period by the layout estimate of synthesis     | 1,480 ps    | 1,485 ps    |
-| Worst slack, path report before buffering      | +775.2 ps   | +770.2 ps   |
+| Cells, macros included                         | 306,307     | 430,753     |
+| Flip-flops                                     | 46,496      | 62,182      |
+| Area, of which 35,224 um2 register file macros | 76,680 um2  | 95,387 um2  |
+| Period by the layout estimate of synthesis     | 1,451 ps    | 1,519 ps    |
+| Worst slack, path report before buffering      | +733.2 ps   | +614.5 ps   |
 
 The following table summarizes the other checks. The Synthesis and Layout
 Report gives the figures of each unit and block, and the Verification Plan
