@@ -102,7 +102,8 @@ EQUIV_LIBS     = $(SYN_LIBS)
 # by the stages of synthesis in $(4). eqcheck runs in the real folder with its
 # inputs one level below. The macros are cells of their library, so they are
 # compared at their pins. A pass needs exit 0 and a report that compares every
-# output bit and every macro input pin of the reference (equiv_report.py).
+# output bit and every macro input pin of the reference (equiv_report.py),
+# which checks the exit against the report.
 define EQUIV_CMD
 @test -f $(2) || { echo "missing netlist $(2)"; exit 1; }
 @test -d $(4) || { echo "missing synthesis stages $(4)"; exit 1; }
@@ -132,28 +133,28 @@ cp -r $(4) $(3)/in/stages
 @grep -v -E '^(wire|module|file|memory|box) ' $(3)/findings.txt || true
 cd $(3) && $(EQUIVALENCE) --config job.yaml > run.log 2>&1; status=$$?; \
   tail -n 5 run.log; echo "equivalence exit $$status"; \
-  python3 $(CURDIR)/tools/equiv_report.py report.json --reference in/ref.v --top mws_top_$(1) \
-    $(foreach lib,$(SYN_MACRO_LIBS),--macro-lib $(SYN_LIB_DIR)/$(lib)) || status=1; \
-  exit $$status
+  python3 $(CURDIR)/tools/equiv_report.py report.json --exit $$status --mode replace \
+    --reference in/ref.v --top mws_top_$(1) --expect-macros \
+    $(foreach lib,$(SYN_MACRO_LIBS),--macro-lib $(SYN_LIB_DIR)/$(lib))
 endef
 
 
-# Proof of the routed netlist $(3) of block $(1) against its synthesized
-# netlist $(2), register by register from the first clock, in folder $(4). The
-# router keeps every register, so the proof is combinational between them. The
-# macros are cells of their library, so they are compared at their pins.
-define EQUIV_PAIR_CMD
-@test -f $(2) || { echo "missing netlist $(2)"; exit 1; }
-@test -f $(3) || { echo "missing netlist $(3)"; exit 1; }
+# Register-paired proof in folder $(1) of top $(2), golden files $(3) against
+# candidate files $(4), all of them in $(1)/in, from the first clock. The run
+# is judged by equiv_report.py on its report with arguments $(5) and the
+# reference in/$(6), so that an exit of 0 alone does not pass.
+empty :=
+space := $(empty) $(empty)
+comma := ,
+equiv_files = [$(subst $(space),$(comma)$(space),$(foreach file,$(1),'in/$(file)'))]
+
+define EQUIV_PAIRED_RUN
 @command -v $(EQUIVALENCE) >/dev/null || { echo "missing $(EQUIVALENCE)"; exit 1; }
-rm -rf $(4) && mkdir -p $(4)/in
-cp $(2) $(4)/in/syn.v
-cp $(3) $(4)/in/net.v
 { echo "input_paths:"; \
-  echo "  - 'in/syn.v'"; \
-  echo "  - 'in/net.v'"; \
-  echo "verilog_design1_top: '$(1)'"; \
-  echo "verilog_design2_top: '$(1)'"; \
+  echo "  - $(call equiv_files,$(3))"; \
+  echo "  - $(call equiv_files,$(4))"; \
+  echo "verilog_design1_top: '$(2)'"; \
+  echo "verilog_design2_top: '$(2)'"; \
   separator=""; printf "liberty_files: ["; for lib in $(EQUIV_LIBS); do \
     printf "%s'%s'" "$$separator" "$$lib"; separator=", "; done; echo "]"; \
   echo "mode: strict"; \
@@ -162,9 +163,44 @@ cp $(3) $(4)/in/net.v
   echo "threads: $(EQUIV_THREADS)"; \
   echo "budget_wall_s: $(EQUIV_BUDGET)"; \
   echo "report_json: 'report.json'"; \
-  echo "log_file: 'detail.log'"; } > $(4)/job.yaml
-cd $(4) && $(EQUIVALENCE) --config job.yaml > run.log 2>&1; status=$$?; \
-  tail -n 2 run.log; echo "equivalence exit $$status"; exit $$status
+  echo "log_file: 'detail.log'"; } > $(1)/job.yaml
+cd $(1) && $(EQUIVALENCE) --config job.yaml > run.log 2>&1; status=$$?; \
+  tail -n 2 run.log; echo "equivalence exit $$status"; \
+  python3 $(CURDIR)/tools/equiv_report.py report.json --exit $$status --mode strict --top $(2) \
+    --reference in/$(6) $(foreach lib,$(SYN_MACRO_LIBS),--macro-lib $(SYN_LIB_DIR)/$(lib)) $(5)
+endef
+
+# Proof of the routed netlist $(3) of block $(1) against its synthesized
+# netlist $(2), register by register, in folder $(4). The router keeps every
+# register, so the proof is combinational between them. The macros are cells
+# of their library, so they are compared at their pins.
+define EQUIV_PAIR_CMD
+@test -f $(2) || { echo "missing netlist $(2)"; exit 1; }
+@test -f $(3) || { echo "missing netlist $(3)"; exit 1; }
+rm -rf $(4) && mkdir -p $(4)/in
+cp $(2) $(4)/in/syn.v
+cp $(3) $(4)/in/net.v
+$(call EQUIV_PAIRED_RUN,$(4),$(1),syn.v,net.v,,syn.v)
+endef
+
+# Proof of the glue in folder $(1), whose in/ holds the files written by
+# unit_netlist.py --proof and the glue module as in/glue.v: the top module
+# $(2) of the synthesized netlist against the same top rebuilt from the glue
+# and the units. The units are black boxes on both sides, so every pin of
+# each unit instance is compared, and the proof is of the glue and its wiring.
+define EQUIV_GLUE_CMD
+$(call EQUIV_PAIRED_RUN,$(1),$(2),stubs.v top.v,stubs.v glue.v wrapper.v,--stubs in/stubs.v,top.v)
+endef
+
+# Proof of block $(1) that must fail: its synthesized netlist $(2) against a
+# copy $(3) with a planted fault, in folder $(4). It passes only on a
+# difference shown by a counterexample.
+define EQUIV_PLANTED_CMD
+@test -f $(2) || { echo "missing netlist $(2)"; exit 1; }
+@test -f $(3) || { echo "missing netlist $(3)"; exit 1; }
+cp $(2) $(4)/in/syn.v
+cp $(3) $(4)/in/net.v
+$(call EQUIV_PAIRED_RUN,$(4),$(1),syn.v,net.v,--expect-difference,syn.v)
 endef
 
 # -----------------------------------------------------------------------------
