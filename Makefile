@@ -14,7 +14,7 @@ LINT_FILES     = -f rtl/mws_$(1).f -f rtl/mws_macro_model.f
 #   DECLFILENAME  interfaces and the macro model are named by their role, not their file
 LINT_WAIVERS  := -Wno-DECLFILENAME
 
-.PHONY: all lint elab test coverage formal formal-planted synth pnr pnr-units pnr-check check-variant equiv equiv-rtl equiv-pnr gls mutants mutants-prove mutants-draw model-selftest check-tools $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
+.PHONY: all lint elab test coverage formal formal-planted synth pnr pnr-units pnr-check check-variant equiv equiv-rtl equiv-glue equiv-pnr equiv-planted gls mutants mutants-prove mutants-draw model-selftest check-tools $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
 
 all: lint test elab
 
@@ -134,11 +134,15 @@ $(BUILD)/syn/$(VARIANT)/units/%.v: $(SYN_NETLIST) syn/unit_netlist.py
 pnr: check-tools check-variant $(call block_netlist,$(PNR_BLOCK))
 	$(call PNR_CMD,$(PNR_BLOCK),$(call block_netlist,$(PNR_BLOCK)),$(call block_dir,$(PNR_BLOCK)))
 
-# Each unit in turn, going on past a failed one
+# Target $(1) for each block of $(2) in turn, going on past a failed one
+define EACH_BLOCK
+@failed=""; for block in $(2); do \
+  $(MAKE) --no-print-directory $(1) VARIANT=$(VARIANT) UNIT=$$block || failed="$$failed $$block"; \
+done; test -z "$$failed" || { echo "$(1) failed:$$failed"; exit 1; }
+endef
+
 pnr-units: check-variant
-	@failed=""; for unit in $(UNITS); do \
-	  $(MAKE) --no-print-directory pnr VARIANT=$(VARIANT) UNIT=$$unit || failed="$$failed $$unit"; \
-	done; test -z "$$failed" || { echo "layout failed:$$failed"; exit 1; }
+	$(call EACH_BLOCK,pnr,$(UNITS))
 
 # -----------------------------------------------------------------------------
 # Layout sign-off, equivalence and netlist simulation, not run in CI
@@ -154,23 +158,45 @@ pnr-check: check-variant
 	python3 syn/check_layout.py --sdc syn/mws.sdc \
 	  $(foreach block,$(PNR_BLOCKS),$(call block_dir,$(block)):$(block))
 
-# The routed netlist is proved in two steps: the synthesized netlist against
-# the RTL, then the routed netlist against the synthesized one
-equiv: equiv-rtl equiv-pnr
+# The routed netlist is proved link by link: the synthesized netlist against
+# the RTL, its top module against the glue and the units wired as
+# syn/unit_netlist.py writes them, and each routed block against its
+# synthesized module
+equiv: equiv-rtl equiv-glue equiv-pnr
 
 equiv-rtl: check-tools check-variant
 	$(call EQUIV_CMD,$(VARIANT),$(SYN_NETLIST),$(BUILD)/equiv/$(VARIANT)-rtl,$(BUILD)/syn/$(VARIANT)/stages)
 
-# The routed netlist of each unit against its synthesized module, going on
-# past a failed one
+# The units are black boxes in this proof, so it covers the glue cells and the
+# nets between them, the units and the ports of the top
+GLUE_PROOF = $(BUILD)/equiv/$(VARIANT)-glue
+
+equiv-glue: check-tools check-variant $(call unit_netlist,mws_glue)
+	rm -rf $(GLUE_PROOF) && mkdir -p $(GLUE_PROOF)/in
+	python3 syn/unit_netlist.py --netlist $(SYN_NETLIST) --unit mws_glue --proof $(GLUE_PROOF)/in \
+	  $(foreach lef,$(GLUE_LEFS),--lef $(lef))
+	cp $(call unit_netlist,mws_glue) $(GLUE_PROOF)/in/glue.v
+	$(call EQUIV_GLUE_CMD,$(GLUE_PROOF),mws_top_$(VARIANT))
+
+# The routed netlist of each unit against its synthesized module
 equiv-pnr: check-tools check-variant
 ifeq ($(words $(PNR_BLOCKS)),1)
 	$(call EQUIV_PAIR_CMD,$(PNR_BLOCKS),$(call block_netlist,$(PNR_BLOCKS)),$(call block_final,$(PNR_BLOCKS)),$(BUILD)/equiv/$(VARIANT)-pnr/$(PNR_BLOCKS))
 else
-	@failed=""; for unit in $(PNR_BLOCKS); do \
-	  $(MAKE) --no-print-directory equiv-pnr VARIANT=$(VARIANT) UNIT=$$unit || failed="$$failed $$unit"; \
-	done; test -z "$$failed" || { echo "equivalence failed:$$failed"; exit 1; }
+	$(call EACH_BLOCK,equiv-pnr,$(PNR_BLOCKS))
 endif
+
+# A test of the proof itself: the synthesized module of one unit against a copy
+# with one planted gate fault (syn/plant_fault.py), which must end with a
+# counterexample
+PLANTED_UNIT ?= mws_fault_queue
+PLANTED_DIR   = $(BUILD)/equiv/$(VARIANT)-planted/$(PLANTED_UNIT)
+
+equiv-planted: check-tools check-variant $(call unit_netlist,$(PLANTED_UNIT))
+	rm -rf $(PLANTED_DIR) && mkdir -p $(PLANTED_DIR)/in
+	python3 syn/plant_fault.py --netlist $(call unit_netlist,$(PLANTED_UNIT)) --top $(PLANTED_UNIT) \
+	  --out $(PLANTED_DIR)/planted.v $(if $(PLANTED_CELL),--instance '$(PLANTED_CELL)')
+	$(call EQUIV_PLANTED_CMD,$(PLANTED_UNIT),$(call unit_netlist,$(PLANTED_UNIT)),$(PLANTED_DIR)/planted.v,$(PLANTED_DIR))
 
 # Each run must exit 0 and print the testbench's PASS line and the netlist
 # monitor's
