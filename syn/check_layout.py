@@ -20,6 +20,7 @@ EXCEPTIONS = ("set_false_path", "set_multicycle_path", "set_max_delay", "set_min
 SECTIONS = ("timing", "nets", "ports", "drc", "end")
 CORNERS = ("WC", "BC")
 CLOCK_PERIOD = 3000.0
+REGISTER = re.compile(r"^\s*(?:DFF|DHL|DLL|SDF|ICG|ASYNC_DFF)\w*_ASAP7_75t_\w+\s|^\s*fakeregfile\w*\s", re.M)
 
 
 class Checker:
@@ -68,6 +69,24 @@ def port_names(argument):
     return [word.strip("{}") for word in words.split()]
 
 
+def hold_budget(source_sdc):
+    """Hold slack that a wire from an input port to an output port is given.
+
+    It is the minimum input delay plus the minimum output delay less the clock
+    uncertainty. The same sum is the hold that the port delays of two blocks
+    leave unchecked where one drives the other, because each block times its
+    side against the other's figure.
+    """
+    text = read_text(source_sdc)
+    figures = dict(re.findall(r"^set\s+(input_delay_min|output_delay_min)\s+(\S+)", text, re.M))
+    uncertainty = re.search(r"^set_clock_uncertainty\s+(\S+)", text, re.M)
+    try:
+        return (float(figures["input_delay_min"]) + float(figures["output_delay_min"])
+                - float(uncertainty.group(1)))
+    except (KeyError, AttributeError, ValueError):
+        return None
+
+
 def count_violations(report):
     """Violations listed in a router DRC report; an unparsed line counts as one."""
     count = 0
@@ -90,6 +109,25 @@ def check_exceptions(check, source_sdc, final_sdc_text):
     return len(found)
 
 
+def check_hold_through(check, label, corner, worst, source_sdc):
+    """Hold of the paths through a block without registers.
+
+    Every path of such a block runs from an input to an output, so its hold
+    slack is the budget of the port delays plus its delay, and the slack alone
+    cannot fail. The blocks on either side leave the budget unchecked between
+    them, so the delay through this block must cover it.
+    """
+    budget = hold_budget(source_sdc)
+    name = f"{label} hold through the block at {corner}"
+    if budget is None:
+        check.result(name, False, "no minimum port delays or clock uncertainty in the constraints")
+        return
+    delay = worst - budget
+    check.result(name, delay >= max(budget, 0.0),
+                 f"no register, least delay from an input to an output {delay:.2f} ps, "
+                 f"the port delays leave {budget:.2f} ps of hold between blocks")
+
+
 def check_layout(check, folder, block, source_sdc, source_exceptions):
     label = block
     reports = os.path.join(folder, "reports", "asap7", block, "base")
@@ -107,6 +145,9 @@ def check_layout(check, folder, block, source_sdc, source_exceptions):
                  "all present" if not missing else "missing " + ", ".join(missing))
     if missing:
         return
+
+    # A block without registers is timed port to port alone
+    registers = len(REGISTER.findall(read_text(files["netlist"])))
 
     # Report sections
     text = read_text(files["signoff"])
@@ -131,6 +172,8 @@ def check_layout(check, folder, block, source_sdc, source_exceptions):
                 continue
             check.result(f"{label} {kind} at {corner}", worst >= 0 and total >= 0,
                          f"worst slack {worst:.2f} ps, total negative slack {total:.2f} ps")
+            if kind == "hold" and not registers:
+                check_hold_through(check, label, corner, worst, source_sdc)
 
     # Routed nets
     match = re.search(r"^nets signal (\d+) unrouted (\d+)$", text, re.M)
