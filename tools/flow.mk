@@ -188,8 +188,9 @@ endef
 # $(2) of the synthesized netlist against the same top rebuilt from the glue
 # and the units. The units are black boxes on both sides, so every pin of
 # each unit instance is compared, and the proof is of the glue and its wiring.
+# $(3) adds arguments of the report check, such as --expect-difference.
 define EQUIV_GLUE_CMD
-$(call EQUIV_PAIRED_RUN,$(1),$(2),stubs.v top.v,stubs.v glue.v wrapper.v,--stubs in/stubs.v,top.v)
+$(call EQUIV_PAIRED_RUN,$(1),$(2),stubs.v top.v,stubs.v glue.v wrapper.v,--stubs in/stubs.v $(3),top.v)
 endef
 
 # Proof of block $(1) that must fail: its synthesized netlist $(2) against a
