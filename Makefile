@@ -188,15 +188,25 @@ endif
 
 # A test of the proof itself: the synthesized module of one unit against a copy
 # with one planted gate fault (syn/plant_fault.py), which must end with a
-# counterexample
+# counterexample. With PLANTED_UNIT=mws_glue the fault is planted in a copy of
+# the glue and the glue proof is run.
 PLANTED_UNIT ?= mws_fault_queue
 PLANTED_DIR   = $(BUILD)/equiv/$(VARIANT)-planted/$(PLANTED_UNIT)
 
+PLANT_FAULT   = python3 syn/plant_fault.py --netlist $(call unit_netlist,$(PLANTED_UNIT)) \
+                --top $(PLANTED_UNIT) $(if $(PLANTED_CELL),--instance '$(PLANTED_CELL)')
+
 equiv-planted: check-tools check-variant $(call unit_netlist,$(PLANTED_UNIT))
 	rm -rf $(PLANTED_DIR) && mkdir -p $(PLANTED_DIR)/in
-	python3 syn/plant_fault.py --netlist $(call unit_netlist,$(PLANTED_UNIT)) --top $(PLANTED_UNIT) \
-	  --out $(PLANTED_DIR)/planted.v $(if $(PLANTED_CELL),--instance '$(PLANTED_CELL)')
+ifeq ($(PLANTED_UNIT),mws_glue)
+	python3 syn/unit_netlist.py --netlist $(SYN_NETLIST) --unit mws_glue --proof $(PLANTED_DIR)/in \
+	  $(foreach lef,$(GLUE_LEFS),--lef $(lef))
+	$(PLANT_FAULT) --out $(PLANTED_DIR)/in/glue.v
+	$(call EQUIV_GLUE_CMD,$(PLANTED_DIR),mws_top_$(VARIANT),--expect-difference)
+else
+	$(PLANT_FAULT) --out $(PLANTED_DIR)/planted.v
 	$(call EQUIV_PLANTED_CMD,$(PLANTED_UNIT),$(call unit_netlist,$(PLANTED_UNIT)),$(PLANTED_DIR)/planted.v,$(PLANTED_DIR))
+endif
 
 # Each run must exit 0 and print the testbench's PASS line and the netlist
 # monitor's
