@@ -179,7 +179,7 @@ equiv-glue: check-tools check-variant $(call unit_netlist,mws_glue)
 	$(call EQUIV_GLUE_CMD,$(GLUE_PROOF),mws_top_$(VARIANT))
 
 # The routed netlist of each unit against its synthesized module
-equiv-pnr: check-tools check-variant
+equiv-pnr: check-tools check-variant $(if $(filter 1,$(words $(PNR_BLOCKS))),$(call block_netlist,$(PNR_BLOCKS)))
 ifeq ($(words $(PNR_BLOCKS)),1)
 	$(call EQUIV_PAIR_CMD,$(PNR_BLOCKS),$(call block_netlist,$(PNR_BLOCKS)),$(call block_final,$(PNR_BLOCKS)),$(BUILD)/equiv/$(VARIANT)-pnr/$(PNR_BLOCKS))
 else
