@@ -186,7 +186,7 @@ endef
 # Proof of the glue in folder $(1), whose in/ holds the files written by
 # unit_netlist.py --proof and the glue module as in/glue.v: the top module
 # $(2) of the synthesized netlist against the same top rebuilt from the glue
-# and the units. The units are black boxes on both sides, so every pin of
+# and the units. The units are black boxes on both sides, so every input pin of
 # each unit instance is compared, and the proof is of the glue and its wiring.
 # $(3) adds arguments of the report check, such as --expect-difference.
 define EQUIV_GLUE_CMD
