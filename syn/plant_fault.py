@@ -3,12 +3,12 @@
 # plant_fault.py
 # Deliberate gate fault in a netlist copy
 # =============================================================================
-"""Write a copy of a unit's netlist with one AND gate turned into an OR gate.
+"""Write a copy of a block's netlist with one AND gate turned into an OR gate.
 
 This plants a deliberate test fault, for a run that shows that the equivalence
-proof of a unit can fail. The copy is written to a file of its own and the
-netlist it comes from is left as it is. The gate is the first two-input AND
-cell of the top module, or the instance given.
+proof of a unit or of the glue can fail. The copy is written to a file of its
+own and the netlist it comes from is left as it is. The gate is the first
+two-input AND cell of the top module, or the instance given.
 """
 
 import argparse

@@ -185,7 +185,7 @@ def glue(modules, lef_paths):
         sys.exit(f"{len(undriven)} nets of the glue have no driver, such as {undriven[0]}")
 
     # Port and wire names of the glue. An escaped scalar can read like a bit
-    # of a vector (\\a[3] and \\a [3]), and the two must not share a name.
+    # of a vector (\a[3] and \a [3]), and the two must not share a name.
     labels = {}
     for bit in touched:
         labels.setdefault(label(bit), []).append(bit)
