@@ -173,6 +173,17 @@ therefore has 2,100 ps, and a path from a unit input to a unit output has
 1,200 ps less the 50 ps clock uncertainty. No port budget was derived from the
 whole design, and the constraints hold no timing exception.
 
+The least input delay is 50 ps and the least output delay 0 ps, so that their
+sum equals the clock uncertainty. A unit then holds each output for the 50 ps
+after the clock that the unit it drives takes as the hold of its inputs, and
+a wire from one unit to another needs no hold check of its own. The layouts
+before release 1.0 took 50 ps for both, which left 50 ps of hold between units
+that no layout checked, and the glue block, whose paths run from inputs to
+outputs only, showed exactly that budget as its hold slack (+50.0 ps).
+``make pnr-check`` therefore judges a block without registers by its least
+delay from an input to an output against the hold that the port delays leave
+between blocks.
+
 From clock tree synthesis on, the port delays count from the clock pin of a
 register (``syn/port_reference.tcl``). This is done because the registers at
 the far end of a port sit on a tree balanced to that of the unit itself.
@@ -215,9 +226,11 @@ that links a glue cell to a unit or to a port of the top becomes a port of the
 block, with the same port delays as a unit. The glue has no register, so its
 ports keep the ideal clock.
 
-The glue block is written by that script and is not proved against the top
-module. The whole synthesized netlist is proved against the RTL by
-``make equiv-rtl`` (section 6.1).
+``make equiv-glue`` proves the top module of the synthesized netlist equal to
+a top module that holds the 13 units, as black boxes compared at their pins,
+and one instance of this block, wired as ``syn/unit_netlist.py`` writes them
+(section 6.2). The script stops if a cell of the top module is left outside
+the glue or if two net names would collide.
 
 3.6 Results
 -----------
@@ -396,13 +409,39 @@ Macro pins compared         18,688 of 18,688  18,688 of 18,688
 CPU time, wall time         1,601 s, 2,990 s  1,529 s, 1,886 s
 ==========================  ================  ================
 
-6.2 Routed Netlists
+6.2 Glue Block
+--------------
+
+``make equiv-glue`` proves the top module of the synthesized netlist against
+the glue block and the 13 units as black boxes (section 3.5). The following
+table gives the proofs on the netlists of section 2.2.
+
+============================  ==================  ==================
+Proof (``make equiv-glue``)   Variant A           Variant B
+============================  ==================  ==================
+Result                        equivalent          equivalent
+Glue cells                    2,544               2,634
+Output bits compared          3,372 of 3,372      5,000 of 5,000
+Unit input pins compared      38,711 of 38,711    52,613 of 52,613
+Wall time                     2 s                 2 s
+============================  ==================  ==================
+
+6.3 Routed Netlists
 -------------------
 
 ``make equiv-pnr`` proves the routed netlist of each unit (``6_final.v``)
-equal to the module of that unit in the synthesized netlist, register by
-register, with the register file macros compared at their pins. Every block
-of both variants is equal (section 3.6).
+equal to the module of that unit in the synthesized netlist, and the routed
+glue equal to the glue block, register by register, with the register file
+macros compared at their pins. Every block of both variants is equal
+(section 3.6). With ``make equiv-rtl`` and ``make equiv-glue`` this proves the
+chain from the RTL to the routed blocks link by link.
+
+Each proof of ``make equiv-rtl``, ``make equiv-glue`` and ``make equiv-pnr``
+is judged on its report (``tools/equiv_report.py``) as well as on its exit.
+It fails on a missing or unreadable report, a port line of the reference that
+cannot be read, an output bit or a macro or unit input pin not compared, a
+compare point one-sided, open, broken or skipped, an unpaired register or a
+dropped instance.
 
 The global route netlist of the second whole layout of variant A (section 4)
 was written from ``5_1_grt.odb``, before detailed route, which changes no
@@ -411,13 +450,28 @@ register by register with the 128 macros compared at their pins, with the
 settings of ``make equiv-pnr``, in 35 min wall. The whole routed netlist of
 variant A was not proved, because its detailed route did not finish.
 
-6.3 Planted Fault
------------------
+6.4 Planted Faults
+------------------
 
-A copy of the variant B netlist was made with the AND gate that drives
-``sfu_req_valid`` turned into an OR gate. It failed ``make equiv-rtl`` with a
-budget of 1,200 s. The proof ended without an answer (exit 2) when the budget
-ran out, so the fault was not shown by a counterexample.
+``make equiv-planted`` shows that the unit and glue proofs find a fault. It
+turns the first AND2 cell of a copy of one synthesized module into an OR2
+cell, a deliberate test bug on a copy, and proves the copy against the
+unchanged module. The target fails unless the proof finds a difference. The
+following table gives the runs on the netlist of variant A.
+
+==============================================================  ================================================
+Run                                                             Outcome
+==============================================================  ================================================
+``make equiv-planted VARIANT=a``, cell ``_2136_`` of            Counterexample in frame 1 at the data pin of
+``mws_fault_queue``                                             ``read_ptr[0]``, 1 s wall
+``make equiv-planted VARIANT=a PLANTED_UNIT=mws_glue``, cell    Difference at the unit pin
+``_22734_`` of the glue                                         ``u_core.u_issue.alu_saturated[0]``, 2 s wall
+==============================================================  ================================================
+
+An earlier copy of the whole variant B netlist with the AND gate that drives
+``sfu_req_valid`` turned into an OR gate ended ``make equiv-rtl`` without an
+answer (exit 2) after a budget of 1,200 s, so the proof of the whole netlist
+has not been shown to find a fault.
 
 7. Netlist Simulation
 =====================
@@ -465,6 +519,4 @@ the whole block and its GDS                 the timing between the units rests o
 Whole layout of variant A to the end        Detailed route did not close (section 4)
 Whole layout of variant B                   Laid out unit by unit only (section 4)
 Proof of a whole routed netlist             No whole layout finished detailed route
-Proof of the glue block against the top     The glue is written by ``syn/unit_netlist.py``
-module                                      and is covered by ``make equiv-rtl`` only
 ==========================================  ==============================================
