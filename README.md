@@ -162,7 +162,7 @@ proved or simulated (see the layout item of the known issues).
 The failing tests stay in the suite and are listed in `dv/known_issues.txt`.
 
 - Review case S28: a warp without an instruction buffer head is restarted as a wake candidate by each of its load or SFU writes, because the pool cannot tell which result its head reads. Its 4-cycle wake bound therefore runs from its last write before the head arrives (Malvasia-WS Interface Specification, section 9.4), not from the write its head reads, and a wake candidate that entered between the two writes can take a freed slot first (`release_restart_order`, variant A, seed 2).
-- `perf_conv8`, variant B: 1.697 instructions per cycle against the 1.70 target (1.725 with the earlier combinational fetch port), because a warp not requested ahead of its last issue reaches the registered fetch request port a cycle later and the two schedulers meet on the one request per cycle. Of the fetch orders and park sizes tried, 1.697 is the best.
+- `perf_conv8`, variant B: 1.697 instructions per cycle against the 1.70 target, because a warp not requested ahead of its last issue reaches the registered fetch request port a cycle later and the two schedulers meet on the one request per cycle. Of the fetch orders and park sizes tried, 1.697 is the best.
 - The 16-cycle issue bound holds in `cap_alu_share`, `bank_bound_alu` and `quota_cap` (variant B) only through the rule that counts a cycle without a free collector as saturated (Malvasia-WS Interface Specification, section 9.4). Six ALU warps sharing the one collector left by the cap, or eight warps with sources in one bank, wait up to 23 cycles.
 - The place cap counts only pipes that refused a request in the previous cycle. The SFU shows ready in each cycle in which it accepts, so every fourth cycle its places go uncounted, and in `quota_cap` all four collectors of a scheduler hold SFU and LSU work for 94 cycles (A) and 373 cycles (B). No check fails.
 - The write bound of the result buffers (Malvasia-WS Interface Specification, section 13) is proved only at 8 entries. At the sizes of the variants the proofs did not close, and the bound is checked by assertion in simulation.
