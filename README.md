@@ -101,7 +101,11 @@ The CI command `.ci/run` runs `lint`, `elab`, `test`, `formal`, `coverage` and
 | `synth`                           | Synthesis of one variant at the slow corner (`make synth VARIANT=a`)        |
 | `pnr`, `pnr-units`                | Layout of one unit (`make pnr VARIANT=a UNIT=mws_fetch`) or of every unit   |
 | `pnr-check`                       | Sign-off checks on the reports of finished layouts (`syn/check_layout.py`)  |
-| `equiv-rtl`, `equiv-pnr`, `equiv` | Synthesized netlist against the RTL, routed units against it, or both       |
+| `equiv-rtl`                       | Proof of the synthesized netlist against the RTL                            |
+| `equiv-glue`                      | Proof of the top module against the glue and the 13 units as black boxes   |
+| `equiv-pnr`                       | Proof of each routed block against its synthesized module                   |
+| `equiv`                           | `equiv-rtl`, `equiv-glue` and `equiv-pnr` in turn                            |
+| `equiv-planted`                   | Unit or glue proof on a copy with one planted AND-to-OR fault, which must fail |
 | `gls`                             | Netlist simulation of the smoke test from unknown values                    |
 
 `make test ONLY='regex' VARIANT=a` runs the tests whose names match, in one
