@@ -1012,8 +1012,11 @@ target is missed.
 ==========
 
 The figures below were measured by ``make test`` on the simulator, seed 1
-unless stated, on the design as committed with this table. The following table
-gives the performance figures.
+unless stated, in one run of ``.ci/run`` on a clean clone of the release 1.0
+tree with an empty home folder. The run passed in 24 min 43 s on 8 cores
+shared with layout runs. ``make test`` passed 219 runs, and the one failing
+run, ``perf_conv8`` in variant B, is on the known-issues list. The following
+table gives the performance figures.
 
 =========================  ===========  ================  ================
 Test                       Target       Variant A         Variant B
@@ -1022,36 +1025,46 @@ Test                       Target       Variant A         Variant B
 ``perf_conv8``             0.9 / 1.7    0.953             1.697 (missed)
 ``perf_conv16``            0.9 / 1.7    0.955             1.801
 ``perf_conv32``            0.9 / 1.7    0.949             1.762
-``perf_random_mix``        8 % maximum  1.3 to 1.6 %      0.6 to 1.4 %
+``perf_random_mix``        8 % maximum  1.3 to 1.5 %      0.6 to 1.5 %
                                         (seeds 1 to 4)    (seeds 1 to 4)
-``random_loads``           85 %         91.0 to 91.5 %    85.4 to 85.7 %
+``random_loads``           85 %         91.0 to 91.5 %    85.4 to 85.6 %
                                         (seeds 1, 2)      (seeds 1, 2)
 =========================  ===========  ================  ================
 
 The following table gives the bound figures of the stress tests, from the
-``POOL`` lines of ``make test ONLY='quota_cap|release_wake|random_stress'``.
-The ALU wait is the longest dependency-ready wait of an ALU or compare head in
-a window with no pipe saturated, against the bound of 16 cycles. These
-figures were taken before the registered fetch request port was merged. The
-tests pass on the merged design, but their figures have not been read again.
+``POOL`` lines of the same run. The ALU wait is the longest dependency-ready
+wait of an ALU or compare head in a window with no pipe saturated, against the
+bound of 16 cycles. The candidate wait is the longest time a warp spent as a
+promotion candidate, for which the Interface Specification sets no bound.
 
 ===================  ===============================  ============  ============
 Test                 Figure                           Variant A     Variant B
 ===================  ===============================  ============  ============
-``quota_cap``        Longest ALU wait                 16            17, in a
+``quota_cap``        Longest ALU wait                 14            24, in a
                                                                     window with
                                                                     full
                                                                     collectors
-``random_stress``    Longest ALU wait (seeds 1 to 4)  11 to 12      10 to 11
-``random_stress``    Longest run with all 32 tags in  108 to 189    162 to 229
+``random_stress``    Longest ALU wait (seeds 1 to 4)  11            9 to 12
+``random_stress``    Longest run with all 32 tags in  112 to 174    125 to 222
                      use (seeds 1 to 4)
-``release_wake``     Judged wakes within a cycle of   7             9, one of
-                     a barrier release                              them late
+``release_wake``     Judged wakes within a cycle of   8             14
+                     a barrier release
+Every test           Longest candidate wait           11,861        3,128
 ===================  ===============================  ============  ============
 
+A fresh wake candidate ranks ahead of an aged one (section 9.1 of the
+Interface Specification), so warps that keep waking on their loads can hold
+the active pool while launch candidates wait. In variant A launch candidates
+waited up to 11,861 cycles in ``starvation_intermittent`` and 7,357 cycles in
+``perf_conv32``. The repository's known-issues list names this.
+
 Every test of the list passes, except those that the known-issues list of the
-repository names with their reasons. Coverage and the
-mutant results are given by ``make coverage`` and ``make mutants``.
+repository names with their reasons. In the same run ``make coverage`` reached
+1451 of 1451 lines and 493 of 493 branches of the RTL, both variants merged,
+with the two exclusions of ``dv/coverage/exclusions.txt``, and hit every cover
+point of section 6 (198 runs passed, and ``perf_conv8`` in variant B failed as
+listed). ``make formal`` passed all 14 tasks, and ``make mutants`` killed 23
+of the 30 rows, with the 7 survivors answered as section 8.1 gives.
 
 The test, coverage and mutant scripts were rewritten after these results were
 taken, to share one unit testbench finder and to take the line and cover point
