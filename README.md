@@ -111,9 +111,9 @@ The CI command `.ci/run` runs `lint`, `elab`, `test`, `formal`, `coverage` and
 `make test ONLY='regex' VARIANT=a` runs the tests whose names match, in one
 variant, and `TEST_JOBS=2` limits the parallel runs. The targets from `synth`
 on take `VARIANT=a` or `VARIANT=b`, and `pnr` needs the netlist that
-`make synth` wrote for the same variant. On 8 cores, run alone in
-a clean clone, `.ci/run` took 21 minutes, of which lint, elab, test and formal
-took 13 minutes, `make coverage` 4 minutes and `make mutants` under 2 minutes.
+`make synth` wrote for the same variant. On the release tree, in a clean clone
+with an empty home folder, `.ci/run` passed in 25 minutes on 8 cores that it
+shared with layout runs.
 
 ## Measured results
 
@@ -167,8 +167,9 @@ The failing tests stay in the suite and are listed in `dv/known_issues.txt`.
 
 - Review case S28: a warp without an instruction buffer head is restarted as a wake candidate by each of its load or SFU writes, because the pool cannot tell which result its head reads. Its 4-cycle wake bound therefore runs from its last write before the head arrives (Malvasia-WS Interface Specification, section 9.4), not from the write its head reads, and a wake candidate that entered between the two writes can take a freed slot first (`release_restart_order`, variant A, seed 2).
 - `perf_conv8`, variant B: 1.697 instructions per cycle against the 1.70 target, because a warp not requested ahead of its last issue reaches the registered fetch request port a cycle later and the two schedulers meet on the one request per cycle. Of the fetch orders and park sizes tried, 1.697 is the best.
-- The 16-cycle issue bound holds in `cap_alu_share`, `bank_bound_alu` and `quota_cap` (variant B) only through the rule that counts a cycle without a free collector as saturated (Malvasia-WS Interface Specification, section 9.4). Six ALU warps sharing the one collector left by the cap, or eight warps with sources in one bank, wait up to 23 cycles.
+- The 16-cycle issue bound holds in `cap_alu_share`, `bank_bound_alu` and `quota_cap` (variant B) only through the rule that counts a cycle without a free collector as saturated (Malvasia-WS Interface Specification, section 9.4). Six ALU warps sharing the one collector left by the cap, or eight warps with sources in one bank, wait up to 24 cycles.
 - The place cap counts only pipes that refused a request in the previous cycle. The SFU shows ready in each cycle in which it accepts, so every fourth cycle its places go uncounted, and in `quota_cap` all four collectors of a scheduler hold SFU and LSU work for 94 cycles (A) and 373 cycles (B). No check fails.
+- No bound is specified for the time a promotion candidate waits for a free slot. A fresh wake candidate ranks ahead of an aged one, so warps that keep waking on their loads can hold the active pool, and launch candidates waited up to 11,861 cycles (`starvation_intermittent`, A) and 7,357 cycles (`perf_conv32`, A) in `make test`. Every warp still completes, once the warps ahead of it exit.
 - The write bound of the result buffers (Malvasia-WS Interface Specification, section 13) is proved only at 8 entries. At the sizes of the variants the proofs did not close, and the bound is checked by assertion in simulation.
 - Timing: `make synth` meets 3.0 ns at its default speed goal. At the balanced goal the path report before buffering fails by 411.0 ps (A) and 220.4 ps (B), on the outcome of the select loop loaded in the selection cycle by the scoreboard, lifecycle, instruction buffer, load tag and fetch units.
 - Layout: the 13 units and the glue are laid out each on its own (`make pnr-units`) and pass `make pnr-check` and `make equiv-pnr`, but the wires between them, a floorplan of the whole block and its GDS have not been made, so the timing between the units rests on the synthesis estimate. `mws_ibuffer` and `mws_fault_queue` of variant A pass only with hold margins of 5 ps and 0 ps against the 20 ps of `syn/config.mk`, and several units were laid out before that margin was set. Variant A did not close when laid out whole (earlier RTL), and variant B has not been laid out whole.
