@@ -217,7 +217,7 @@ of 316 x 300 um that serves both variants. Its pins stay on M4 and M5.
 3.5 Glue Block
 --------------
 
-The cells outside the units (2,436 in variant A and 3,701 in B) sit in the top
+The cells outside the units (2,544 in variant A and 2,634 in B) sit in the top
 module itself. Most are inverters and buffers on nets between units, the reset
 buffers and the OR of the busy bits of the units. They are laid out as one more
 block, ``mws_glue`` (``make pnr UNIT=mws_glue``), which ``syn/unit_netlist.py``
@@ -235,9 +235,11 @@ the glue or if two net names would collide.
 3.6 Results
 -----------
 
-The following two tables give the figures of each block. Cells (without tap
-and fill cells), die, utilization and wall time are from ``make pnr`` on 2
-threads, on a machine shared with other jobs. The slacks, the router DRC count
+The following two tables give the figures of each block, laid out from the
+netlists of section 2.2 with the constraints of section 3.2. Cells (without
+tap and fill cells), die, utilization and wall time are from ``make pnr`` on 2
+threads (``PNR_CORES=2``), four blocks at a time on the 8-core machine, at
+times beside other jobs. The slacks, the router DRC count
 and the routed nets are from ``make pnr-check``, and the proof of the routed
 netlist is from ``make equiv-pnr``. The hold margin column gives the margin of
 hold repair of each run (section 3.7). The wires between the blocks are not part of any
@@ -245,68 +247,71 @@ figure here.
 
 The following table gives the blocks of variant A (``VARIANT=a``).
 
-===================  ======  ============  =====  ===========  =================  ================  ===  ================  ========  =============  =============
-Block                Cells   Die           Util.  Hold margin  Setup WC, BC (ps)  Hold WC, BC (ps)  DRC  Nets routed       Wall      ``pnr-check``  ``equiv-pnr``
-===================  ======  ============  =====  ===========  =================  ================  ===  ================  ========  =============  =============
-``mws_fetch``        10,444  56 x 56 um    47 %   20 ps        +299.0, +733.5     +50.9, +18.6      0    10,785 of 10,785  1.4 min   pass           equal
-``mws_ibuffer``      34,267  97 x 97 um    51 %   5 ps         +786.7, +968.5     +35.0, +4.4       0    34,497 of 34,497  3.2 min   pass           equal
-``mws_predicate``    32,859  100 x 100 um  45 %   20 ps        +749.4, +949.8     +68.0, +15.1      0    33,084 of 33,084  6.4 min   pass           equal
-``mws_scoreboard``   72,096  147 x 147 um  42 %   20 ps        +433.0, +792.5     +86.9, +18.2      0    73,438 of 73,438  7.3 min   pass           equal
-``mws_pool``         11,362  56 x 56 um    48 %   0 ps         +862.3, +1009.6    +23.1, +7.9       0    12,547 of 12,547  5.7 min   pass           equal
-``mws_issue``        31,823  87 x 87 um    46 %   20 ps        +59.8, +606.4      +36.9, +19.3      0    37,962 of 37,962  8.1 min   pass           equal
-``mws_opc``          57,180  124 x 124 um  48 %   20 ps        +500.4, +827.4     +30.1, +18.5      0    59,895 of 59,895  5.0 min   pass           equal
-``mws_rf``           29,576  316 x 300 um  44 %   20 ps        +1371.8, +1684.1   +45.8, +12.4      0    39,962 of 39,962  10.8 min  pass           equal
-``mws_dispatch``     44,918  162 x 162 um  21 %   20 ps        +444.4, +803.2     +42.4, +17.1      0    52,318 of 52,318  11.6 min  pass           equal
-``mws_writeback``    69,839  131 x 131 um  53 %   20 ps        +981.5, +1062.0    +32.5, +18.7      0    71,558 of 71,558  9.4 min   pass           equal
-``mws_lifecycle``    24,793  85 x 85 um    46 %   0 ps         +344.7, +756.8     +18.2, +7.6       0    26,418 of 26,418  7.8 min   pass           equal
-``mws_fault_queue``  2,120   28 x 28 um    51 %   0 ps         +1518.2, +1790.5   +38.4, +7.3       0    2,176 of 2,176    2.1 min   pass           equal
-``mws_csr``          4,740   38 x 38 um    51 %   20 ps        +734.1, +959.0     +45.0, +19.0      0    4,957 of 4,957    1.1 min   pass           equal
-``mws_glue``         2,387   33 x 33 um    22 %   20 ps        +1063.9, +1108.8   +50.0, +50.0      0    3,629 of 3,629    1.2 min   pass           equal
-===================  ======  ============  =====  ===========  =================  ================  ===  ================  ========  =============  =============
+===================  =======  ============  =====  ===========  =================  ================  ===  ==================  ========  =============  =============
+Block                Cells    Die           Util.  Hold margin  Setup WC, BC (ps)  Hold WC, BC (ps)  DRC  Nets routed         Wall      ``pnr-check``  ``equiv-pnr``
+===================  =======  ============  =====  ===========  =================  ================  ===  ==================  ========  =============  =============
+``mws_fetch``        10,459   56 x 56 um    47 %   20 ps        +298.5, +731.8     +48.0, +18.5      0    10,832 of 10,832    1.4 min   pass           equal
+``mws_ibuffer``      37,244   97 x 97 um    53 %   5 ps         +796.5, +976.1     +39.2, +4.7       0    37,474 of 37,474    2.0 min   pass           equal
+``mws_predicate``    34,242   101 x 101 um  45 %   20 ps        +740.7, +948.1     +45.8, +16.2      0    34,467 of 34,467    2.4 min   pass           equal
+``mws_scoreboard``   76,827   153 x 153 um  40 %   20 ps        +261.5, +705.7     +49.6, +18.5      0    78,169 of 78,169    5.0 min   pass           equal
+``mws_pool``         14,263   61 x 61 um    48 %   20 ps        +827.9, +992.7     +50.9, +20.1      0    15,513 of 15,513    1.6 min   pass           equal
+``mws_issue``        33,198   89 x 89 um    47 %   20 ps        +65.5, +603.2      +47.6, +18.4      0    39,337 of 39,337    2.9 min   pass           equal
+``mws_opc``          57,371   124 x 124 um  48 %   20 ps        +454.0, +801.2     +46.6, +18.2      0    60,086 of 60,086    3.2 min   pass           equal
+``mws_rf``           30,840   316 x 300 um  44 %   20 ps        +1355.4, +1710.6   +10.7, +11.1      0    41,098 of 41,098    18.4 min  pass           equal
+``mws_dispatch``     46,888   162 x 162 um  22 %   20 ps        +446.7, +811.2     +41.6, +13.9      0    54,288 of 54,288    7.8 min   pass           equal
+``mws_writeback``    68,187   132 x 132 um  52 %   20 ps        +930.7, +1037.4    +39.5, +16.2      0    69,906 of 69,906    5.0 min   pass           equal
+``mws_lifecycle``    26,495   84 x 84 um    50 %   20 ps        +347.8, +759.4     +40.2, +16.4      0    28,150 of 28,150    2.0 min   pass           equal
+``mws_fault_queue``  2,131    28 x 28 um    51 %   0 ps         +1552.4, +1803.0   +31.2, +6.6       0    2,187 of 2,187      0.9 min   pass           equal
+``mws_csr``          4,739    38 x 38 um    51 %   20 ps        +718.0, +950.6     +50.9, +19.3      0    4,956 of 4,956      1.1 min   pass           equal
+``mws_glue``         2,745    34 x 34 um    24 %   20 ps        +1064.0, +1108.5   +40.2, +20.6      0    4,037 of 4,037      1.0 min   pass           equal
+===================  =======  ============  =====  ===========  =================  ================  ===  ==================  ========  =============  =============
 
 The following table gives the blocks of variant B (``VARIANT=b``).
 
 ===================  =======  ============  =====  ===========  =================  ================  ===  ==================  ========  =============  =============
 Block                Cells    Die           Util.  Hold margin  Setup WC, BC (ps)  Hold WC, BC (ps)  DRC  Nets routed         Wall      ``pnr-check``  ``equiv-pnr``
 ===================  =======  ============  =====  ===========  =================  ================  ===  ==================  ========  =============  =============
-``mws_fetch``        9,914    57 x 57 um    46 %   0 ps         +295.9, +728.7     +26.9, +8.1       0    10,322 of 10,322    5.9 min   pass           equal
-``mws_ibuffer``      42,565   99 x 99 um    56 %   20 ps        +772.6, +967.9     +38.6, +16.6      0    42,804 of 42,804    5.8 min   pass           equal
-``mws_predicate``    39,513   111 x 111 um  42 %   20 ps        +471.6, +827.2     +46.5, +16.5      0    39,779 of 39,779    11.3 min  pass           equal
-``mws_scoreboard``   73,726   152 x 152 um  41 %   20 ps        +494.2, +828.2     +87.3, +17.1      0    75,238 of 75,238    9.9 min   pass           equal
-``mws_pool``         6,482    43 x 43 um    48 %   0 ps         +890.8, +1023.5    +25.5, +7.2       0    7,152 of 7,152      3.7 min   pass           equal
-``mws_issue``        24,853   78 x 78 um    44 %   0 ps         +119.9, +642.2     +47.4, +19.1      0    30,502 of 30,502    9.2 min   pass           equal
-``mws_opc``          132,163  202 x 202 um  44 %   20 ps        +368.2, +734.7     +31.3, +17.9      0    137,614 of 137,614  15.5 min  pass           equal
-``mws_rf``           47,076   316 x 300 um  46 %   20 ps        +1464.0, +1678.7   +30.0, +10.7      0    59,638 of 59,638    6.3 min   pass           equal
-``mws_dispatch``     70,305   202 x 202 um  21 %   20 ps        +370.5, +765.5     +45.9, +17.4      0    84,351 of 84,351    6.9 min   pass           equal
-``mws_writeback``    126,442  188 x 188 um  48 %   20 ps        +840.1, +1016.6    +21.2, +15.5      0    128,744 of 128,744  11.5 min  pass           equal
-``mws_lifecycle``    25,039   85 x 85 um    47 %   0 ps         +319.8, +745.4     +33.9, +7.2       0    26,728 of 26,728    7.4 min   pass           equal
-``mws_fault_queue``  2,126    28 x 28 um    51 %   0 ps         +1537.1, +1799.1   +29.9, +7.5       0    2,182 of 2,182      3.1 min   pass           equal
-``mws_csr``          7,956    51 x 51 um    47 %   0 ps         +733.2, +959.5     +22.8, +7.2       0    8,181 of 8,181      5.0 min   pass           equal
-``mws_glue``         3,230    45 x 45 um    15 %   20 ps        +1062.3, +1108.3   +50.0, +50.0      0    4,814 of 4,814      0.9 min   pass           equal
+``mws_fetch``        11,037   58 x 58 um    47 %   20 ps        +269.0, +724.3     +51.5, +15.1      0    11,486 of 11,486    1.5 min   pass           equal
+``mws_ibuffer``      41,873   98 x 98 um    56 %   20 ps        +794.5, +975.9     +38.2, +11.9      0    42,112 of 42,112    1.9 min   pass           equal
+``mws_predicate``    40,095   112 x 112 um  42 %   20 ps        +422.6, +813.0     +48.6, +17.3      0    40,361 of 40,361    12.6 min  pass           equal
+``mws_scoreboard``   76,686   155 x 155 um  41 %   20 ps        +386.8, +776.6     +44.7, +17.9      0    78,198 of 78,198    12.3 min  pass           equal
+``mws_pool``         8,178    47 x 47 um    48 %   20 ps        +828.3, +991.3     +48.9, +19.5      0    8,912 of 8,912      1.3 min   pass           equal
+``mws_issue``        24,793   78 x 78 um    45 %   20 ps        +110.4, +639.6     +51.9, +19.8      0    30,442 of 30,442    2.3 min   pass           equal
+``mws_opc``          135,864  202 x 202 um  45 %   20 ps        +404.8, +758.8     +31.2, +17.1      0    141,318 of 141,318  27.8 min  pass           equal
+``mws_rf``           45,211   316 x 300 um  45 %   20 ps        +1515.0, +1744.1   +21.2, +15.5      0    57,645 of 57,645    6.2 min   pass           equal
+``mws_dispatch``     74,550   201 x 201 um  22 %   20 ps        +341.6, +756.0     +35.3, +12.2      0    88,596 of 88,596    4.3 min   pass           equal
+``mws_writeback``    122,036  185 x 185 um  48 %   20 ps        +891.7, +1038.4    +37.2, +18.5      0    124,339 of 124,339  26.4 min  pass           equal
+``mws_lifecycle``    26,514   84 x 84 um    50 %   20 ps        +288.7, +730.5     +40.7, +16.0      0    28,219 of 28,219    2.0 min   pass           equal
+``mws_fault_queue``  2,533    28 x 28 um    56 %   20 ps        +1565.0, +1813.5   +29.7, +1.4       0    2,589 of 2,589      0.9 min   pass           equal
+``mws_csr``          8,926    52 x 52 um    50 %   20 ps        +689.4, +935.2     +47.4, +19.2      0    9,151 of 9,151      1.3 min   pass           equal
+``mws_glue``         2,673    39 x 39 um    17 %   20 ps        +1062.2, +1108.9   +40.3, +20.6      0    3,818 of 3,818      1.0 min   pass           equal
 ===================  =======  ============  =====  ===========  =================  ================  ===  ==================  ========  =============  =============
 
 Every block of both variants reached the end of the flow and passes
 ``make pnr-check`` and ``make equiv-pnr``, with no router DRC violation, every
-signal net routed and no negative setup or hold slack at WC and BC. The
-tightest setup slack is that of ``mws_issue`` (+59.8 ps in A, +119.9 ps in B at
-WC), on paths from the free flags of the collectors (``coll.free``) to the
-issue outputs (``issue.taken``, ``issue.mask``, ``issue.stall``). Each such
-path runs from a unit input to a unit output. The register file rows use the
+signal net routed and no negative setup or hold slack at WC and BC.
+``make pnr-check VARIANT=a`` and ``VARIANT=b`` each passed all 172 checks of
+their 14 blocks. The tightest setup slack is that of ``mws_issue`` (+65.5 ps in
+A, +110.4 ps in B at WC), on paths from the free flags of the collectors
+(``coll.free``) to the issue outputs (``issue.stall``, ``issue.mask``). Each
+such path runs from a unit input to a unit output. The tightest hold slack is
++1.4 ps, that of ``mws_fault_queue`` of variant B at BC. The register file rows use the
 macro placement of section 3.4.
 
 3.7 Hold Margin
 ---------------
 
-The blocks laid out before the 20 ps margin of ``syn/config.mk`` was set ran at
-0 ps and were not laid out again.
-
-The instruction buffer and the fault queue of variant A hold nearly every
+Every block is laid out with the 20 ps margin of ``syn/config.mk`` except
+two. The instruction buffer and the fault queue of variant A hold nearly every
 register through a feedback mux. At 20 ps, hold repair stopped at its cap of
 buffers (20 % of the cells) with those loops short of the margin, and BC hold
 failed after detailed route by 1.07 ps (``mws_ibuffer``) and 0.1 ps
 (``mws_fault_queue``). At 0 ps the instruction buffer failed by 0.32 ps. Both
-were therefore laid out again with the margin given on the command line
-(``HOLD_SLACK_MARGIN=5`` and ``HOLD_SLACK_MARGIN=0``), and both pass.
+were therefore laid out with the margin given on the command line
+(``HOLD_SLACK_MARGIN=5`` and ``HOLD_SLACK_MARGIN=0``), and both pass. These
+two failures were seen on the RTL before release 1.0, and the release layouts
+of these two blocks took the lower margins at once. The same units of variant
+B pass at 20 ps.
 
 4. Whole Layout of Variant A
 ============================

@@ -129,10 +129,9 @@ measured by `make test` on the simulator (seed 1 unless stated).
 | Bank-conflict stall, random mix (`perf_random_mix`, 4 seeds)  | 8 % maximum | 1.3 to 1.5 %   | 0.6 to 1.5 %       |
 | Wake to eligible, slot free (wake-bound checker)              | 4 cycles    | checked        | checked            |
 
-The synthesis, equivalence and netlist simulation figures below were taken on
-the RTL of this release, and the layout figures on the RTL before the last
-scheduling changes. The following table summarizes synthesis at the ASAP7
-slow corner for the 3.0 ns clock.
+The synthesis, layout, equivalence and netlist simulation figures below were
+taken on the RTL of this release. The following table summarizes synthesis at
+the ASAP7 slow corner for the 3.0 ns clock.
 
 | Figure (`make synth`)                          | Variant A   | Variant B   |
 |------------------------------------------------|-------------|-------------|
@@ -148,8 +147,8 @@ gives those of the tests, coverage and mutants.
 
 | Check (target)                      | Result                                                                                                  |
 |-------------------------------------|---------------------------------------------------------------------------------------------------------|
-| Layout (`make pnr-units`, `make pnr-check`) | 13 units and the glue in each variant pass, with no router DRC violation, every signal net routed and no negative setup or hold slack at WC and BC. Tightest setup slack +59.8 ps (A) and +119.9 ps (B) at WC |
-| Equivalence (`make equiv-rtl`, `make equiv-pnr`) | Both synthesized netlists equivalent to the RTL, every routed block equal to its synthesized module |
+| Layout (`make pnr-units`, `make pnr-check`) | Laid out unit by unit: the 13 units and the glue between them in each variant, 28 blocks, each pass every sign-off check, with no router DRC violation, every signal net routed and no negative setup or hold slack at WC and BC. Tightest setup slack +65.5 ps (A) and +110.4 ps (B) at WC, tightest hold slack +1.4 ps (B, BC) |
+| Equivalence (`make equiv-rtl`, `make equiv-glue`, `make equiv-pnr`) | Both synthesized netlists equivalent to the RTL (every output bit and all 18,688 macro pins compared), both top modules equal to their glue and units, all 28 routed blocks equal to their synthesized modules. `make equiv-planted` fails as it must on a planted fault in a unit and in the glue |
 | Netlist simulation (`make gls`)     | `smoke` seeds 1 and 2 pass in both variants, with all 11 control outputs known at the end of reset       |
 | Coverage (`make coverage`)          | 100 % of lines (1451 of 1451) and branches (493 of 493), both variants merged, with two exclusions whose reasons are in `dv/coverage/exclusions.txt`, and every cover point of the Verification Plan |
 | Formal (`make formal`)              | Every proof passes with its covers: the collectors by PDR (and a bounded check to depth 24), the write arbiter at 8 entries by PDR, and the load tag table (32 tags), the result buffers (both variants' sizes) and the fault queue (8 records) by k-induction |
@@ -157,9 +156,17 @@ gives those of the tests, coverage and mutants.
 
 ## Not run
 
-Synthesis, layout, equivalence and netlist simulation are not part of CI and
-were run by hand for the figures above. No whole routed netlist has been
-proved or simulated (see the layout item of the known issues).
+Synthesis, layout, equivalence and netlist simulation are not part of CI. For
+this release they were run with the make targets above on the release RTL, and
+`make synth`, `make pnr`, `make pnr-check`, `make equiv-glue`, `make equiv-pnr`
+and `make gls` were also run for variant A (layout of `mws_csr`) in a clean
+clone with an empty home folder, as the README gives them. The following were
+not run or made:
+
+- A layout of the whole block in either variant, with the wires between the units, a floorplan and a GDS of the whole block.
+- A proof or simulation of a whole routed netlist, since there is none.
+- A planted fault in the whole netlist shown by `make equiv-rtl` (an earlier try ended without an answer after 1,200 s).
+- The synthesis of the flat netlists and at the balanced goal, which were run on earlier RTL only (Synthesis and Layout Report, sections 2.4 and 2.5).
 
 ## Known issues
 
@@ -172,4 +179,4 @@ The failing tests stay in the suite and are listed in `dv/known_issues.txt`.
 - No bound is specified for the time a promotion candidate waits for a free slot. A fresh wake candidate ranks ahead of an aged one, so warps that keep waking on their loads can hold the active pool, and launch candidates waited up to 11,861 cycles (`starvation_intermittent`, A) and 7,357 cycles (`perf_conv32`, A) in `make test`. Every warp still completes, once the warps ahead of it exit.
 - The write bound of the result buffers (Malvasia-WS Interface Specification, section 13) is proved only at 8 entries. At the sizes of the variants the proofs did not close, and the bound is checked by assertion in simulation.
 - Timing: `make synth` meets 3.0 ns at its default speed goal. At the balanced goal the path report before buffering fails by 411.0 ps (A) and 220.4 ps (B), on the outcome of the select loop loaded in the selection cycle by the scoreboard, lifecycle, instruction buffer, load tag and fetch units.
-- Layout: the 13 units and the glue are laid out each on its own (`make pnr-units`) and pass `make pnr-check` and `make equiv-pnr`, but the wires between them, a floorplan of the whole block and its GDS have not been made, so the timing between the units rests on the synthesis estimate. `mws_ibuffer` and `mws_fault_queue` of variant A pass only with hold margins of 5 ps and 0 ps against the 20 ps of `syn/config.mk`, and several units were laid out before that margin was set. Variant A did not close when laid out whole (earlier RTL), and variant B has not been laid out whole.
+- Layout: the 13 units and the glue are laid out each on its own (`make pnr-units`), but the wires between them, a floorplan of the whole block and its GDS have not been made, so the setup timing between the units rests on the synthesis estimate. The port delays give each unit-to-unit wire its hold budget. `mws_ibuffer` and `mws_fault_queue` of variant A are laid out with hold margins of 5 ps and 0 ps against the 20 ps of `syn/config.mk`, because at 20 ps hold repair stopped at its buffer cap and BC hold failed after route (earlier RTL). Variant A did not close when laid out whole (earlier RTL), and variant B has not been laid out whole.
