@@ -20,7 +20,11 @@ Both variants are built from one source tree, with the following sizes.
 This is release 1.0. It contains the RTL of both variants (`rtl/`), the
 testbench, reference model, proofs and mutant table (`dv/`), the constraints
 and layout settings (`syn/`), the register header (`sw/mws_regs.h`), the tool
-flow (`tools/`) and the documents below.
+flow (`tools/`) and the documents below. Every check of the requirements was
+run on the RTL of this release: lint, elaboration, tests, coverage, formal
+proofs and mutants by `.ci/run`, and synthesis, unit-by-unit layout, sign-off,
+equivalence and netlist simulation of both variants by the make targets below.
+The results, what was not run and the known issues follow.
 
 ## Block diagram
 
