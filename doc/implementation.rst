@@ -43,9 +43,9 @@ register file macro library, with the constraints of ``syn/mws.sdc``. It builds
 for speed by default, at a period of its own, and the layout estimate of
 synthesis (wires, clock tree and buffers at the ports) puts that period at
 about half the 3.0 ns clock in both variants. The 13 units of the core are kept
-as modules of the netlist. On the RTL before the last scheduling changes, two
-runs on the same tree gave the same netlist, byte for byte, in each variant.
-That was not repeated on the RTL of release 1.0.
+as modules of the netlist. On the RTL of release 1.0, ``make synth VARIANT=a``
+in a clean clone gave the same netlist, byte for byte, as the run of section
+2.2. On earlier RTL two runs gave the same netlist in each variant.
 
 Two kinds of timing figure are given. The layout estimate covers the whole
 design only. The path report takes ideal clocks and unbuffered nets, and its
