@@ -152,7 +152,7 @@ gives those of the tests, coverage and mutants.
 | Check (target)                      | Result                                                                                                  |
 |-------------------------------------|---------------------------------------------------------------------------------------------------------|
 | Layout (`make pnr-units`, `make pnr-check`) | Laid out unit by unit: the 13 units and the glue between them in each variant, 28 blocks, each pass every sign-off check, with no router DRC violation, every signal net routed and no negative setup or hold slack at WC and BC. Tightest setup slack +65.5 ps (A) and +110.4 ps (B) at WC, tightest hold slack +1.4 ps (B, BC) |
-| Equivalence (`make equiv-rtl`, `make equiv-glue`, `make equiv-pnr`) | Both synthesized netlists equivalent to the RTL (every output bit and all 18,688 macro pins compared), both top modules equal to their glue and units, all 28 routed blocks equal to their synthesized modules. `make equiv-planted` fails as it must on a planted fault in a unit and in the glue |
+| Equivalence (`make equiv-rtl`, `make equiv-glue`, `make equiv-pnr`) | Both synthesized netlists equivalent to the RTL (every output bit and all 18,688 macro pins compared), both top modules equal to their glue and units, all 28 routed blocks equal to their synthesized modules. `make equiv-planted` shows a counterexample for a planted fault in a unit and in the glue |
 | Netlist simulation (`make gls`)     | `smoke` seeds 1 and 2 pass in both variants, with all 11 control outputs known at the end of reset       |
 | Coverage (`make coverage`)          | 100 % of lines (1451 of 1451) and branches (493 of 493), both variants merged, with two exclusions whose reasons are in `dv/coverage/exclusions.txt`, and every cover point of the Verification Plan |
 | Formal (`make formal`)              | Every proof passes with its covers: the collectors by PDR (and a bounded check to depth 24), the write arbiter at 8 entries by PDR, and the load tag table (32 tags), the result buffers (both variants' sizes) and the fault queue (8 records) by k-induction |
