@@ -126,6 +126,9 @@ check-variant:
 	$(if $(filter $(VARIANT),$(VARIANTS)),,$(error VARIANT must be one of: $(VARIANTS)))
 	$(if $(filter-out mws_top_$(VARIANT) $(UNITS),$(UNIT)),$(error UNIT must be one of: $(UNITS)))
 
+$(SYN_NETLIST):
+	@echo "missing $@: run make synth VARIANT=$(VARIANT) first"; exit 1
+
 $(BUILD)/syn/$(VARIANT)/units/%.v: $(SYN_NETLIST) syn/unit_netlist.py
 	@mkdir -p $(dir $@)
 	python3 syn/unit_netlist.py --netlist $(SYN_NETLIST) --unit $* --out $@ \
