@@ -173,14 +173,15 @@ endef
 # Proof of the routed netlist $(3) of block $(1) against its synthesized
 # netlist $(2), register by register, in folder $(4). The router keeps every
 # register, so the proof is combinational between them. The macros are cells
-# of their library, so they are compared at their pins.
+# of their library, so they are compared at their pins. $(5) adds arguments of
+# the report check, such as --expect-difference.
 define EQUIV_PAIR_CMD
 @test -f $(2) || { echo "missing netlist $(2)"; exit 1; }
 @test -f $(3) || { echo "missing netlist $(3)"; exit 1; }
 rm -rf $(4) && mkdir -p $(4)/in
 cp $(2) $(4)/in/syn.v
 cp $(3) $(4)/in/net.v
-$(call EQUIV_PAIRED_RUN,$(4),$(1),syn.v,net.v,,syn.v)
+$(call EQUIV_PAIRED_RUN,$(4),$(1),syn.v,net.v,$(5),syn.v)
 endef
 
 # Proof of the glue in folder $(1), whose in/ holds the files written by
