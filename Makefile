@@ -174,10 +174,13 @@ equiv-rtl: check-tools check-variant
 # nets between them, the units and the ports of the top
 GLUE_PROOF = $(BUILD)/equiv/$(VARIANT)-glue
 
+# Top module, unit stubs and the top rebuilt around the glue, into folder $(1)
+glue_proof_files = python3 syn/unit_netlist.py --netlist $(SYN_NETLIST) --unit mws_glue --proof $(1) \
+                   $(foreach lef,$(GLUE_LEFS),--lef $(lef))
+
 equiv-glue: check-tools check-variant $(call unit_netlist,mws_glue)
 	rm -rf $(GLUE_PROOF) && mkdir -p $(GLUE_PROOF)/in
-	python3 syn/unit_netlist.py --netlist $(SYN_NETLIST) --unit mws_glue --proof $(GLUE_PROOF)/in \
-	  $(foreach lef,$(GLUE_LEFS),--lef $(lef))
+	$(call glue_proof_files,$(GLUE_PROOF)/in)
 	cp $(call unit_netlist,mws_glue) $(GLUE_PROOF)/in/glue.v
 	$(call EQUIV_GLUE_CMD,$(GLUE_PROOF),mws_top_$(VARIANT))
 
@@ -202,13 +205,12 @@ PLANT_FAULT   = python3 syn/plant_fault.py --netlist $(call unit_netlist,$(PLANT
 equiv-planted: check-tools check-variant $(call unit_netlist,$(PLANTED_UNIT))
 	rm -rf $(PLANTED_DIR) && mkdir -p $(PLANTED_DIR)/in
 ifeq ($(PLANTED_UNIT),mws_glue)
-	python3 syn/unit_netlist.py --netlist $(SYN_NETLIST) --unit mws_glue --proof $(PLANTED_DIR)/in \
-	  $(foreach lef,$(GLUE_LEFS),--lef $(lef))
+	$(call glue_proof_files,$(PLANTED_DIR)/in)
 	$(PLANT_FAULT) --out $(PLANTED_DIR)/in/glue.v
 	$(call EQUIV_GLUE_CMD,$(PLANTED_DIR),mws_top_$(VARIANT),--expect-difference)
 else
 	$(PLANT_FAULT) --out $(PLANTED_DIR)/planted.v
-	$(call EQUIV_PLANTED_CMD,$(PLANTED_UNIT),$(call unit_netlist,$(PLANTED_UNIT)),$(PLANTED_DIR)/planted.v,$(PLANTED_DIR))
+	$(call EQUIV_PAIR_CMD,$(PLANTED_UNIT),$(call unit_netlist,$(PLANTED_UNIT)),$(PLANTED_DIR)/planted.v,$(PLANTED_DIR)/proof,--expect-difference)
 endif
 
 # Each run must exit 0 and print the testbench's PASS line and the netlist
