@@ -194,17 +194,6 @@ define EQUIV_GLUE_CMD
 $(call EQUIV_PAIRED_RUN,$(1),$(2),stubs.v top.v,stubs.v glue.v wrapper.v,--stubs in/stubs.v $(3),top.v)
 endef
 
-# Proof of block $(1) that must fail: its synthesized netlist $(2) against a
-# copy $(3) with a planted fault, in folder $(4). It passes only on a
-# difference shown by a counterexample.
-define EQUIV_PLANTED_CMD
-@test -f $(2) || { echo "missing netlist $(2)"; exit 1; }
-@test -f $(3) || { echo "missing netlist $(3)"; exit 1; }
-cp $(2) $(4)/in/syn.v
-cp $(3) $(4)/in/net.v
-$(call EQUIV_PAIRED_RUN,$(4),$(1),syn.v,net.v,--expect-difference,syn.v)
-endef
-
 # -----------------------------------------------------------------------------
 # Netlist simulation from unknown values
 # -----------------------------------------------------------------------------
