@@ -18,9 +18,19 @@ SIM_CMD = $(SIMULATOR) sim -f rtl/mws_macro_model.f -f rtl/mws_rtl.f rtl/top/mws
 # Random start state for the reset tests
 SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module mws_core
 
+# Malvasia-LSU: compile and run one top-level test, with {test} {seed} filled in
+LSU_SIM_CMD = $(SIMULATOR) sim -f rtl/mws_lsu_macro_model.f -f rtl/mws_lsu.f -f rtl/mws_lsu_checkers.f \
+              -f dv/lsu/tb/tb.f $(LSU_MODEL_SOURCES) --top lsu_tb --timescale 1ns/1ps --seed {seed} \
+              +test={test} +seed={seed} +cases=dv/lsu/tests/cases {plusargs}
+
+LSU_SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module mws_lsu_top
+
 # Elaboration checks: latches, loops, undriven and multiply driven nets
 ELAB_CMD = $(SYNTHESIS) lint --top mws_top_$(1) --rules chip --no-latches \
            --ours rtl/ram/fakeregfile_128x64.sv -f rtl/mws_$(1).f
+
+LSU_ELAB_CMD = $(SYNTHESIS) lint --top mws_lsu_top --rules chip --no-latches \
+               --ours rtl/lsu/ram/fakeram7_256x32.sv -f rtl/mws_lsu.f
 
 TOOL_CHECK = command -v $(SIMULATOR) >/dev/null && command -v $(SYNTHESIS) >/dev/null
 
