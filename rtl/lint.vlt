@@ -10,3 +10,7 @@ lint_off -rule UNUSEDPARAM -file "*mws_pkg.sv"
 
 // The verification view is driven for testbench monitors only.
 lint_off -rule UNUSEDSIGNAL -file "*mws_trace_if.sv"
+
+// The Malvasia-LSU package also holds register constants for the testbench and
+// the register header.
+lint_off -rule UNUSEDPARAM -file "*mws_lsu_pkg.sv"

@@ -1,0 +1,1 @@
+rtl/lsu/ram/fakeram7_256x32.sv
