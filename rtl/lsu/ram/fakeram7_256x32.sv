@@ -1,0 +1,31 @@
+// =============================================================================
+// fakeram7_256x32.sv
+// Simulation model of the one-port RAM macro
+// =============================================================================
+
+module fakeram7_256x32 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 7:0] addr_in,
+    input  logic [31:0] wd_in,
+    output logic [31:0] rd_out
+);
+
+  localparam int unsigned ROWS = 256;
+  localparam int unsigned BITS = 32;
+
+  logic [BITS-1:0] mem[ROWS];
+
+  // A write leaves the read port unchanged.
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+endmodule
