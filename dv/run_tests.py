@@ -16,6 +16,8 @@ from testbench import is_known, passed, read_known, read_list, simulate, templat
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", default="dv/tb/tests.txt")
+    parser.add_argument("--lsu-list", default="dv/lsu/tb/tests.txt")
+    parser.add_argument("--block", choices=("ws", "lsu", "all"), default="all")
     parser.add_argument("--units", default="dv/unit/tests.txt")
     parser.add_argument("--known", default="dv/known_issues.txt")
     parser.add_argument("--build", default="build/test")
@@ -25,9 +27,14 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
 
-    entries = read_list(args.units, "unit:") + read_list(args.list)
+    entries = read_list(args.units, "unit:")
+    if args.block != "lsu":
+        entries += read_list(args.list)
+    if args.block != "ws":
+        entries += read_list(args.lsu_list, block="lsu")
     entries = [e for e in entries if re.search(args.only, e[0])
-               and e[1] == (args.variant or e[1])]
+               and e[1] == (args.variant or e[1])
+               and (args.block == "all" or (e[1] == "lsu") == (args.block == "lsu"))]
     if not entries:
         sys.exit("no test selected")
     commands = templates(entries)

@@ -12,7 +12,7 @@ import subprocess
 import sys
 import time
 
-VARIANT_INDEX = {"a": "0", "b": "1"}
+VARIANT_INDEX = {"a": "0", "b": "1", "lsu": "0"}
 
 
 # -----------------------------------------------------------------------------
@@ -33,11 +33,16 @@ def read_rows(path, least, usage, split=-1):
                 yield number, fields
 
 
-def read_list(path, prefix=""):
-    """(test, variant, seed, flags) for each run of a top-level or unit list."""
+def read_list(path, prefix="", block=None):
+    """(test, variant, seed, flags) for each run of a top-level or unit list.
+
+    A list of a block without variants (block="lsu") has no variants column,
+    and each run takes the block's name as its variant."""
     entries = []
-    for number, (name, variants, seeds, *flags) in read_rows(
-            path, 3, "test variants seeds [flags]"):
+    rows = (((number, [fields[0], block] + fields[1:]) for number, fields in read_rows(
+        path, 2, "test seeds [flags]")) if block else read_rows(
+        path, 3, "test variants seeds [flags]"))
+    for number, (name, variants, seeds, *flags) in rows:
         for variant in variants.lower().split(","):
             if variant not in VARIANT_INDEX:
                 sys.exit(f"{path}:{number}: unknown variant '{variant}'")
@@ -74,13 +79,14 @@ def unit_bench(name, root="."):
 
 def templates(entries):
     """Simulator command templates of the make include, for these runs."""
-    names = {"MWS_UNIT_SIM_CMD" if e[0].startswith("unit:") else "MWS_SIM_CMD"
-             for e in entries}
+    names = {"MWS_UNIT_SIM_CMD" if e[0].startswith("unit:") else
+             "MWS_LSU_SIM_CMD" if e[1] == "lsu" else "MWS_SIM_CMD" for e in entries}
     for name in sorted(names):
         if not os.environ.get(name):
             sys.exit(f"{name} is not set: run this through make")
     return {name: os.environ.get(name, "") for name in
-            ("MWS_SIM_CMD", "MWS_UNIT_SIM_CMD", "MWS_SIM_RANDOM_INIT")}
+            ("MWS_SIM_CMD", "MWS_UNIT_SIM_CMD", "MWS_SIM_RANDOM_INIT", "MWS_LSU_SIM_CMD",
+             "MWS_LSU_SIM_RANDOM_INIT")}
 
 
 def command(entry, commands, root="."):
@@ -89,9 +95,10 @@ def command(entry, commands, root="."):
         files, top = unit_bench(test[5:], root)
         text = commands["MWS_UNIT_SIM_CMD"].replace("{files}", files).replace("{top}", top)
         return text.replace("{seed}", seed).replace("{params}", " ".join(flags))
-    text = commands["MWS_SIM_CMD"]
+    lsu = variant == "lsu"
+    text = commands["MWS_LSU_SIM_CMD" if lsu else "MWS_SIM_CMD"]
     if "random_state" in flags:
-        text += " " + commands["MWS_SIM_RANDOM_INIT"]
+        text += " " + commands["MWS_LSU_SIM_RANDOM_INIT" if lsu else "MWS_SIM_RANDOM_INIT"]
     return (text.replace("{variant_index}", VARIANT_INDEX[variant])
             .replace("{variant}", variant).replace("{test}", test)
             .replace("{seed}", seed).replace("{plusargs}", ""))
