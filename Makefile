@@ -1,6 +1,6 @@
 # =============================================================================
 # Makefile
-# Lint, test and elaboration targets of Malvasia-WS
+# Lint, test and elaboration targets of Malvasia-WS and Malvasia-LSU
 # =============================================================================
 
 include tools/flow.mk
@@ -10,11 +10,23 @@ BUILD         := build
 MODEL_SOURCES := dv/model/mws_model.c dv/model/mws_asm.c dv/model/mws_gen.c dv/model/mws_dpi.c
 LINT_FILES     = -f rtl/mws_$(1).f -f rtl/mws_macro_model.f
 
+# BLOCK=ws or BLOCK=lsu limits lint, elab, test and the model self-tests to one
+# block. Without it both blocks are taken.
+BLOCK             ?= all
+LSU_MODEL_SOURCES := dv/lsu/model/mws_lsu_model.c dv/lsu/model/mws_lsu_gen.c dv/lsu/model/mws_lsu_dpi.c
+LSU_LINT_FILES    := -f rtl/mws_lsu.f -f rtl/mws_lsu_macro_model.f
+
+ifeq ($(filter $(BLOCK),all ws lsu),)
+  $(error BLOCK must be one of: all ws lsu)
+endif
+WS_ON  := $(filter $(BLOCK),all ws)
+LSU_ON := $(filter $(BLOCK),all lsu)
+
 # Verilator waivers, each with its reason:
 #   DECLFILENAME  interfaces and the macro model are named by their role, not their file
 LINT_WAIVERS  := -Wno-DECLFILENAME
 
-.PHONY: all lint elab test coverage formal formal-planted synth pnr pnr-units pnr-check check-variant equiv equiv-rtl equiv-glue equiv-pnr equiv-planted gls mutants mutants-prove mutants-draw model-selftest check-tools $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
+.PHONY: all lint elab test model model-selftest-lsu lint-lsu elab-lsu coverage formal formal-planted synth pnr pnr-units pnr-check check-variant equiv equiv-rtl equiv-glue equiv-pnr equiv-planted gls mutants mutants-prove mutants-draw model-selftest check-tools $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
 
 all: lint test elab
 
@@ -26,27 +38,35 @@ check-tools:
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each shipped build
 # -----------------------------------------------------------------------------
-lint: $(addprefix lint-,$(VARIANTS))
+lint: $(if $(WS_ON),$(addprefix lint-,$(VARIANTS))) $(if $(LSU_ON),lint-lsu)
 
 $(addprefix lint-,$(VARIANTS)): lint-%: check-tools
 	verilator --lint-only -Wall $(LINT_WAIVERS) rtl/lint.vlt $(call LINT_FILES,$*) --top-module mws_top_$*
 	slang --quiet $(call LINT_FILES,$*) --top mws_top_$*
 
+lint-lsu: check-tools
+	verilator --lint-only -Wall $(LINT_WAIVERS) rtl/lint.vlt $(LSU_LINT_FILES) --top-module mws_lsu_top
+	slang --quiet $(LSU_LINT_FILES) --top mws_lsu_top
+
 # -----------------------------------------------------------------------------
 # Elaboration: no latch, loop, undriven or multiply driven net
 # -----------------------------------------------------------------------------
-elab: $(addprefix elab-,$(VARIANTS))
+elab: $(if $(WS_ON),$(addprefix elab-,$(VARIANTS))) $(if $(LSU_ON),elab-lsu)
 
 $(addprefix elab-,$(VARIANTS)): elab-%: check-tools
 	$(call ELAB_CMD,$*)
 
+elab-lsu: check-tools
+	$(LSU_ELAB_CMD)
+
 # -----------------------------------------------------------------------------
 # Self-checking top-level tests
 # -----------------------------------------------------------------------------
-test: check-tools model-selftest
+test: check-tools $(if $(WS_ON),model-selftest) $(if $(LSU_ON),model-selftest-lsu)
 	MWS_SIM_CMD='$(SIM_CMD)' MWS_SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' \
 	  MWS_UNIT_SIM_CMD='$(UNIT_SIM_CMD)' \
-	  python3 dv/run_tests.py --build $(BUILD)/test $(if $(ONLY),--only '$(ONLY)') \
+	  MWS_LSU_SIM_CMD='$(LSU_SIM_CMD)' MWS_LSU_SIM_RANDOM_INIT='$(LSU_SIM_RANDOM_INIT)' \
+	  python3 dv/run_tests.py --build $(BUILD)/test --block $(BLOCK) $(if $(ONLY),--only '$(ONLY)') \
 	  $(if $(VARIANT),--variant $(VARIANT)) $(if $(TEST_JOBS),--jobs $(TEST_JOBS))
 
 # -----------------------------------------------------------------------------
@@ -65,15 +85,37 @@ coverage:
 # -----------------------------------------------------------------------------
 # Mutation testing on scratch copies of the RTL
 # -----------------------------------------------------------------------------
-MUTANTS_TABLE ?= dv/mutants/mutants.tsv
-MUTANTS_JOBS  ?= 4
+# make mutants runs the table of Malvasia-WS, then that of Malvasia-LSU once a
+# unit of the LSU is enabled. MUTANTS_TABLE and IDS refer to the table of the
+# block that BLOCK names, or to that of Malvasia-WS without BLOCK, and then IDS
+# leaves the LSU table out. IDS picks LSU rows whether or not their unit is
+# enabled.
+ifeq ($(BLOCK),lsu)
+  MUTANTS_TABLE ?= dv/mutants/lsu_mutants.tsv
+else
+  MUTANTS_TABLE ?= dv/mutants/mutants.tsv
+endif
+MUTANTS_JOBS        ?= 4
+LSU_MUTANTS_TABLE   := $(if $(filter lsu,$(BLOCK)),$(MUTANTS_TABLE),dv/mutants/lsu_mutants.tsv)
+LSU_MUTANTS_ON      := $(if $(and $(IDS),$(filter all,$(BLOCK))),,$(LSU_ON))
+LSU_MUTANTS_ENABLED := dv/mutants/lsu_enabled_units.txt
 
 mutants: check-tools
+ifneq ($(WS_ON),)
 	MWS_SIM_CMD='$(SIM_CMD)' MWS_SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' \
 	  MWS_UNIT_SIM_CMD='$(UNIT_SIM_CMD)' \
 	  python3 dv/mutants/run.py --table $(MUTANTS_TABLE) --build $(BUILD)/mutants \
 	  --jobs $(MUTANTS_JOBS) --enabled dv/mutants/enabled_units.txt $(if $(IDS),--ids $(IDS)) \
 	  $(if $(RECORD),--record)
+endif
+ifneq ($(LSU_MUTANTS_ON),)
+	@units=$$(sed -n 's/#.*//; /[^[:space:]]/p' $(LSU_MUTANTS_ENABLED)) || exit 1; \
+	if [ -z "$(IDS)$$units" ]; then echo "No LSU unit is enabled yet, so no LSU mutant row is run."; exit 0; fi; \
+	MWS_LSU_SIM_CMD='$(LSU_SIM_CMD)' MWS_LSU_SIM_RANDOM_INIT='$(LSU_SIM_RANDOM_INIT)' \
+	  MWS_UNIT_SIM_CMD='$(UNIT_SIM_CMD)' \
+	  python3 dv/mutants/run.py --block lsu --table $(LSU_MUTANTS_TABLE) --build $(BUILD)/lsu_mutants \
+	  --jobs $(MUTANTS_JOBS) $(if $(IDS),--ids $(IDS),--enabled $(LSU_MUTANTS_ENABLED)) $(if $(RECORD),--record)
+endif
 
 # Equivalence proofs of the surviving mutants listed in dv/mutants/equivalence.txt
 # (about ten minutes each, not run in CI)
@@ -81,9 +123,12 @@ mutants-prove:
 	python3 dv/mutants/prove_equivalent.py --build $(BUILD)/equivalence --jobs $(MUTANTS_JOBS) \
 	  $(IDS)
 
+# BLOCK=lsu draws into the table of Malvasia-LSU, and MUTANT_UNITS limits the
+# draw to some units
 mutants-draw:
-	python3 dv/mutants/draw.py --table $(MUTANTS_TABLE) $(if $(COUNT),--count $(COUNT)) \
-	  $(if $(APPEND),--append) $(if $(UNITS),--units $(UNITS))
+	python3 dv/mutants/draw.py $(if $(filter lsu,$(BLOCK)),--block lsu) --table $(MUTANTS_TABLE) \
+	  $(if $(COUNT),--count $(COUNT)) $(if $(APPEND),--append) \
+	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
 
 # Reference model on its own: hand-computed results, then each case and random
 # scenario fed back through the checker with planted errors that must be caught
@@ -97,6 +142,21 @@ model-selftest:
 	$(BUILD)/model/mws_model_selftest
 	$(BUILD)/model/mws_model_selftest --mutate $(MODEL_CASES) $(MODEL_RANDOM)
 	$(BUILD)/model/mws_model_selftest --variant B --mutate $(MODEL_CASES) $(MODEL_RANDOM)
+
+# Malvasia-LSU reference model on its own: hand-computed cases, then planted
+# errors in random traffic that its checks must report
+model-selftest-lsu:
+	@mkdir -p $(BUILD)/model
+	gcc -std=c11 -O2 -Wall -Wextra -Werror -DMWS_LSU_NO_SVDPI -o $(BUILD)/model/mws_lsu_model_selftest \
+	  dv/lsu/model/mws_lsu_model_selftest.c $(LSU_MODEL_SOURCES)
+	$(BUILD)/model/mws_lsu_model_selftest
+
+# -----------------------------------------------------------------------------
+# Protocol models of Malvasia-LSU, not run in CI (needs rumur)
+# -----------------------------------------------------------------------------
+model:
+	@command -v rumur >/dev/null || { echo "missing rumur"; exit 1; }
+	bash dv/lsu/murphi/run_models.sh $(BUILD)/murphi
 
 # -----------------------------------------------------------------------------
 # Synthesis at the slow corner, one variant a call (make synth VARIANT=a)

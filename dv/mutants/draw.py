@@ -21,18 +21,26 @@ COLUMNS = "id unit file line class operator old new test status".split()
 OPERATORS = ("invert_condition and_to_or or_to_and eq_to_ne ne_to_eq relational_boundary "
              "increment_sign drop_increment swap_constant drop_or_term drop_and_term force_low "
              "off_by_one_index drop_invert bitwise_swap add_sub_swap").split()
-UNITS = {"front": "fetch decode ibuffer predicate", "scoreboard": "scoreboard",
-         "pool": "pool pool_sched", "issue": "issue issue_sched", "opc": "opc opc_core",
-         "rf": "rf rf_bank", "dispatch": "dispatch load_tags",
-         "writeback": "writeback write_arbiter", "lifecycle": "lifecycle",
-         "fault_queue": "fault_queue", "csr": "csr"}
-UNIT_OF = {f"mws_{stem}": unit for unit, stems in UNITS.items() for stem in stems.split()}
+WS_UNITS = {"front": "fetch decode ibuffer predicate", "scoreboard": "scoreboard",
+            "pool": "pool pool_sched", "issue": "issue issue_sched", "opc": "opc opc_core",
+            "rf": "rf rf_bank", "dispatch": "dispatch load_tags",
+            "writeback": "writeback write_arbiter", "lifecycle": "lifecycle",
+            "fault_queue": "fault_queue", "csr": "csr"}
+LSU_UNITS = {"request": "request", "bank_sched": "bank_sched", "smem": "smem smem_bank",
+             "coalescer": "coalescer", "tracker": "tracker", "axi": "axi",
+             "assembly": "assembly", "csr": "csr"}
+
+
+def test_rules(text):
+    """Rules of each unit from lines of 'unit pattern=test ...', wrapped at column 13."""
+    return {unit: [rule.split("=") for rule in rules.split()] for unit, rules in (
+        line.split(None, 1) for line in text.replace("\n             ", "  ").strip().splitlines())}
+
 
 # Test of a row outside the unit testbenches: the first pattern of its unit
 # that matches the file and line. The tests of m015, m031 and m032 were
 # chosen by hand after their draws.
-TOP_TESTS = {unit: [rule.split("=") for rule in rules.split()] for unit, rules in (
-    line.split(None, 1) for line in r"""
+WS_TESTS = test_rules(r"""
 csr          issue_en|enable=issue_enable  .=apb_regs
 fault_queue  full|ready|count=fault_queue_full  .=random_faults
 dispatch     tag|load_tags=tags_exhausted  load|lsu=random_loads  .=random_dense
@@ -46,8 +54,51 @@ rf           bank|group=bank_collision  .=random_mix
 opc          .=bank_collision
 scoreboard   .=dep_pair
 pool         .=random_mix
-issue        .=random_mix""".replace("\n             ", "  ").strip().splitlines())}
+issue        .=random_mix""")
 SECOND_SCHED = re.compile(r"NUM_SCHED|SCHED|sched|\[1\]|second|half", re.I)
+
+# An output gated by rst_n differs only in reset, which reset_mid enters with
+# traffic in flight. The bank scheduler has its own unit testbench.
+LSU_TESTS = test_rules(r"""
+request      rst_n=reset_mid  busy=idle_output  taken|stall=apb_regs
+             global_lanes|need_|_push=mixed_shared_global  window=window_change
+             same_bank|same_word|\.bank|\.row=bank_conflict_16  same_line=one_line_all_lanes
+             .=random_mix
+bank_sched   .=bank_conflict_16
+smem         rst_n=reset_mid  busy=idle_output  .=random_mix
+coalescer    busy=idle_output  same_line|match|lowest|lower|pending|remaining=distinct_lines_16
+             .=random_mix
+tracker      rst_n=reset_mid  busy=idle_output  r_error|fill_error=read_error
+             read_issued=stray_responses  table_stall=read_tables_full  read_match=write_after_read
+             hazard|write_match=store_load_two_warps
+             b_error|write_error|write_done|write_line|write_warp|write_pc=write_error
+             full|free|alloc=read_tables_full  .=random_mix
+axi          rst_n=reset_mid  busy=idle_output  stray|read_issued|axi_bid|aw_count=stray_responses
+             rresp|r_error=read_error  bresp|b_error=write_error  line_read|line_write=apb_regs
+             .=random_mix
+assembly     rst_n=reset_mid  busy=idle_output  error=read_error  has_|zero=zero_mask
+             shared_done|last_issued=mixed_complete_meet  pushed|reuse=tag_reuse
+             .=random_mix
+csr          write_err|log_|err_count|irq=write_error  stray|proto=stray_responses
+             smem|base=window_change  clear|freeze|bump|count=apb_regs  rst_n=reset_mid
+             .=apb_regs""")
+
+# Sources, units and test rules of each block. A block with a variant of its
+# own (variant) has a test list without variants. The draw labels of a block
+# start with its label, so that its draws do not repeat those of another block
+# from the same seed. Files under glue hold no unit.
+Block = collections.namedtuple(
+    "Block", "name table tests variant sources prefix glue units rules label header")
+BLOCKS = {
+    "ws": Block("ws", "dv/mutants/mutants.tsv", "dv/tb/tests.txt", None,
+                ("rtl/core/*.sv", "rtl/ram/mws_rf*.sv"), "mws_", {"mws_core"}, WS_UNITS,
+                WS_TESTS, "", "# Mutant rows drawn with shuf from dv/mutants/seed, {version}.\n"),
+    "lsu": Block("lsu", "dv/mutants/lsu_mutants.tsv", "dv/lsu/tb/tests.txt", "lsu",
+                 ("rtl/lsu/core/*.sv", "rtl/lsu/ram/mws_lsu_*.sv"), "mws_lsu_", set(),
+                 LSU_UNITS, LSU_TESTS, "lsu/",
+                 "# Mutant rows of Malvasia-LSU drawn by draw.py --block lsu with shuf from\n"
+                 "# dv/mutants/seed (draw labels under lsu/), {version}.\n")}
+
 
 # -----------------------------------------------------------------------------
 # Statements
@@ -229,12 +280,19 @@ def mutations(code, regions, lhs):
     return found
 
 
-def candidates():
-    found = []
-    for path in sorted(glob.glob("rtl/core/*.sv")) + sorted(glob.glob("rtl/ram/mws_rf*.sv")):
-        unit = UNIT_OF.get(os.path.basename(path)[:-3])
+def candidates(block, units):
+    """Candidate lines of the units. Every source file must belong to a unit
+    or to the glue, and every unit must have a file."""
+    found, present = [], set()
+    unit_of = {block.prefix + stem: unit for unit, stems in block.units.items()
+               for stem in stems.split()}
+    for path in [path for pattern in block.sources for path in sorted(glob.glob(pattern))]:
+        unit = unit_of.get(os.path.basename(path)[:-3])
+        if not unit and os.path.basename(path)[:-3] not in block.glue:
+            sys.exit(f"{path} is in no unit of block {block.name}")
+        present.add(unit)
         with open(path, encoding="utf-8") as handle:
-            for number, line in enumerate((raw.strip() for raw in handle if unit), 1):
+            for number, line in enumerate((raw.strip() for raw in handle if unit in units), 1):
                 code = line.split("//", 1)[0].rstrip()
                 parsed = statement(code)
                 options = parsed and mutations(code, *parsed)
@@ -243,6 +301,8 @@ def candidates():
                                   "class": classify(code, *parsed), "old": line,
                                   "options": {name: [text + line[len(code):] for text in texts]
                                               for name, texts in options.items()}})
+    if units - present:
+        sys.exit(f"no source file of units {' '.join(sorted(units - present))}")
     return found
 
 
@@ -308,28 +368,33 @@ def read_table(path):
     return [dict(zip(COLUMNS, fields)) for fields in rows]
 
 
-def choose_test(row):
+def choose_test(row, block):
     for folder in sorted(glob.glob("dv/unit/*/")):
         with open(unit_bench(os.path.basename(folder[:-1]))[0], encoding="utf-8") as handle:
             if row["file"] in (line.strip() for line in handle):
                 return f"unit {os.path.basename(folder[:-1])}"
-    test = next(test for pattern, test in TOP_TESTS[row["unit"]]
+    test = next(test for pattern, test in block.rules[row["unit"]]
                 if re.search(pattern, f"{row['file']} {row['old']}", re.I))
-    variant = "b" if SECOND_SCHED.search(row["old"]) else "a"
-    seeds = sorted(int(e[2]) for e in read_list("dv/tb/tests.txt") if e[:2] == (test, variant))
+    variant = block.variant or ("b" if SECOND_SCHED.search(row["old"]) else "a")
+    seeds = sorted(int(e[2]) for e in read_list(block.tests, block=block.variant)
+                   if e[:2] == (test, variant))
     return f"{test} {variant} {seeds[0]}" if seeds else sys.exit(f"{test} {variant} is not listed")
 
 
 def main():
     parser = argparse.ArgumentParser(description="Draw mutant lines into the mutant table.")
-    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="ws",
+                        help="ws (Malvasia-WS) or lsu (Malvasia-LSU), each with its own table")
+    parser.add_argument("--table", help="default: the table of the block")
     parser.add_argument("--count", type=int, default=30)
-    parser.add_argument("--units", default=",".join(UNITS), help="comma-separated units")
+    parser.add_argument("--units", help="comma-separated units, default: all of the block")
     parser.add_argument("--append", action="store_true", help="add rows to an existing table")
     args = parser.parse_args()
-    units = set(filter(None, args.units.split(",")))
-    if units - set(UNITS):
-        sys.exit(f"unknown units: {' '.join(sorted(units - set(UNITS)))}")
+    block = BLOCKS[args.block]
+    args.table = args.table or block.table
+    units = set(filter(None, (args.units or ",".join(block.units)).split(",")))
+    if units - set(block.units):
+        sys.exit(f"unknown units: {' '.join(sorted(units - set(block.units)))}")
     with open("dv/mutants/seed", encoding="utf-8") as handle:
         seed = handle.read().strip() or sys.exit("the seed file is empty")
 
@@ -339,8 +404,8 @@ def main():
                  f"{args.table} does not exist: the first draw is made without --append")
     existing = read_table(args.table) if args.append else []
     taken = {(row["file"], row[key]) for row in existing for key in ("old", "line")}
-    pool = [item for item in candidates() if item["unit"] in units and
-            not {(item["file"], item["old"]), (item["file"], item["line"])} & taken]
+    pool = [item for item in candidates(block, units)
+            if not {(item["file"], item["old"]), (item["file"], item["line"])} & taken]
     plan, rows, draw = quotas(pool, args.count), [], len({row["id"] for row in existing})
 
     # Lines, then operator and mutated text, each in the order shuf gives
@@ -348,7 +413,7 @@ def main():
         for unit, kind in sorted(plan):
             lines = {f"{c['file']}:{c['line']}": c for c in pool
                      if c["unit"] == unit and c["class"] == kind}
-            label = f"{draw}/{unit}/{kind}"
+            label = f"{block.label}{draw}/{unit}/{kind}"
             picked = shuffle(seed, folder, label, sorted(lines))[:plan[unit, kind]]
             for key in sorted(picked, key=lambda key: (key.split(":")[0], int(key.split(":")[1]))):
                 names = [name for name in OPERATORS if name in lines[key]["options"]]
@@ -360,12 +425,12 @@ def main():
     # Ids continue from the highest one
     last = max([int(row["id"][1:]) for row in existing] or [0])
     for number, row in enumerate(rows, last + 1):
-        row.update(id=f"m{number:03d}", test=choose_test(row))
+        row.update(id=f"m{number:03d}", test=choose_test(row, block))
     version = subprocess.run(["shuf", "--version"], check=True, capture_output=True,
                              text=True).stdout.splitlines()[0]
     with open(args.table, "a" if args.append else "x", encoding="utf-8") as handle:
         if not args.append:
-            handle.write(f"# Mutant rows drawn with shuf from dv/mutants/seed, {version}.\n"
+            handle.write(block.header.format(version=version) +
                          "# Later draws only append rows.\n" + "\t".join(COLUMNS) + "\n")
         handle.writelines("\t".join(row[c] for c in COLUMNS) + "\n" for row in rows)
     control = sum(row["class"] == "control" for row in rows)

@@ -14,11 +14,12 @@ import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path[:0] = [HERE, os.path.dirname(HERE)]
-from draw import COLUMNS, read_table  # noqa: E402
+from draw import BLOCKS, COLUMNS, read_table  # noqa: E402
 from testbench import read_list, read_rows, simulate, templates, top_results  # noqa: E402
 from testbench import unit_bench, unit_summary, VARIANT_INDEX  # noqa: E402
 
 MAX_WAIVED = 2
+WAIVERS = {"ws": "dv/mutants/waivers.txt", "lsu": "dv/mutants/lsu_waivers.txt"}
 LEAVING = ("no-build", "line-gone")
 NO_VERDICT = ("timeout", "error", "baseline-fail", "line-moved")
 
@@ -70,8 +71,10 @@ def verdict(entry, code, text):
         if summary and summary[1] == 0 and summary[0] != 0 and code == 0:
             return "survived"
         return "killed" if code != 0 or (summary and summary[1] != 0) else "error"
-    test, _, seed, _ = entry
-    if not re.search(rf"^TEST {re.escape(test)} seed {seed} variant ", text, re.M):
+    # The first line of a run names its variant, except in Malvasia-LSU
+    test, variant, seed, _ = entry
+    start = r"(?![\d:])" if variant == "lsu" else " variant "
+    if not re.search(rf"^TEST {re.escape(test)} seed {seed}{start}", text, re.M):
         return "no-build" if code != 0 else "error"
     results = top_results(test, seed, text)
     if "FAIL" in results:
@@ -150,9 +153,14 @@ def record(table, statuses):
 # Runs
 # -----------------------------------------------------------------------------
 def main():
-    parser = argparse.ArgumentParser(description="Run mutant rows against their tests.")
-    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
-    parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
+    parser = argparse.ArgumentParser(
+        description="Run mutant rows against their tests. The block gives the test list "
+        "that the test fields name, and the default table and waivers: dv/mutants/mutants.tsv "
+        "and waivers.txt for ws, dv/mutants/lsu_mutants.tsv and lsu_waivers.txt for lsu.")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="ws",
+                        help="ws (Malvasia-WS) or lsu (Malvasia-LSU)")
+    parser.add_argument("--table", help="default: the table of the block")
+    parser.add_argument("--waivers", help="default: the waivers of the block")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--ids", default="", help="comma-separated row ids")
     parser.add_argument("--units", default="", help="comma-separated units")
@@ -166,6 +174,9 @@ def main():
     args = parser.parse_args()
 
     # Selection
+    block = BLOCKS[args.block]
+    args.table = args.table or block.table
+    args.waivers = args.waivers or WAIVERS[block.name]
     root = os.getcwd()
     if not os.path.exists(args.table):
         sys.exit(f"{args.table} does not exist")
@@ -179,10 +190,12 @@ def main():
         units |= {fields[0] for _, fields in read_rows(args.enabled, 1, "unit")}
         if not units:
             sys.exit(f"no unit is enabled in {args.enabled}")
+    if units - set(block.units):
+        sys.exit(f"unknown units: {' '.join(sorted(units - set(block.units)))}")
     rows = [r for r in rows if (not ids or r["id"] in ids) and (not units or r["unit"] in units)]
     if not rows:
         sys.exit("no mutant row selected")
-    flags = {tuple(e[:3]): tuple(e[3]) for e in read_list("dv/tb/tests.txt")}
+    flags = {tuple(e[:3]): tuple(e[3]) for e in read_list(block.tests, block=block.variant)}
     tests = {row["id"]: parse_test(row["test"], flags) for row in rows}
     commands = templates(tests.values())
     scratch = os.path.abspath(os.path.join(args.build, "run"))
