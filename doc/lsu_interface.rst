@@ -374,7 +374,7 @@ R or B is taken.
 Each tag has an assembly entry of 16 lanes. Shared passes write the lanes
 that they serve, and each R writes the lanes of its read, lane *i* taking word
 ``A[3:0]`` of the line. An entry counts its lines outstanding and holds a flag
-for its shared part done, a flag for its last line sent to the tracker and an
+for its shared part done, a flag for its last line taken by the tracker and an
 error flag. A load is complete when every line has returned and its shared
 part is done, and it is then pushed once into the completion queue. The
 response port presents the head of that queue.
@@ -488,7 +488,7 @@ Two loads of the same global line                      Both reads may be outstan
                                                        return in either order.
 Two stores to the same global line                     Sent in order on ID 0.
 Shared part and last R of one mixed load in one cycle  One completion, pushed once.
-Completions of different tags in one cycle            All are pushed, in the order zero-mask
+Completions of different tags in one cycle             All are pushed, in the order zero-mask
                                                        load, shared part, R.
 Completion of a tag and a response of another tag      Both happen. The queue keeps its order.
 R taken for a read table entry and a new load line     The entry is freed at the end of the cycle
@@ -501,8 +501,8 @@ Tag answered and a new load with that tag              The new load may be sent 
                                                        the response transfer.
 APB write of ``CTRL`` or ``SMEM_BASE`` and a take      The take uses the old window.
 in one cycle
-Failing B applied and a W1C of ``STATUS.WRITE_ERR``     The bit is set. The log is written only if
-in one cycle                                           ``WRITE_ERR`` read 0 in that cycle.
+Failing B applied and a W1C of                         The bit is set. The log is written only if
+``STATUS.WRITE_ERR`` in one cycle                      ``WRITE_ERR`` read 0 in that cycle.
 R with an ID whose AR has not transferred              Dropped, ``STATUS.PROTO_ERR`` set.
 B while no write's AW is unanswered                    Dropped, ``STATUS.PROTO_ERR`` set.
 =====================================================  ==========================================
@@ -643,7 +643,8 @@ clears it, unless the hardware sets it in the same cycle.
 Bits     Field            Access  Reset  Description
 =======  ===============  ======  =====  ============================================
 [0]      ``IDLE``         RO      1      The ``idle`` output.
-[1]      ``WRITE_ERR``    W1C     0      A B with SLVERR or DECERR was taken.
+[1]      ``WRITE_ERR``    W1C     0      A B with SLVERR or DECERR answered a
+                                         write (section 8).
 [2]      ``PROTO_ERR``    W1C     0      An R or B was dropped (section 8).
 =======  ===============  ======  =====  ============================================
 
@@ -654,8 +655,9 @@ and CTRL.IRQ_PROTO_EN)`` as they read in cycle *t*.
 -------------------------------
 
 The log holds the first failing write since ``STATUS.WRITE_ERR`` was last
-clear. It is written by a failing B taken while ``WRITE_ERR`` reads 0, and it
-keeps its value when ``WRITE_ERR`` is cleared, until the next failing B. The
+clear. It is written by a failing B whose apply cycle (section 8) finds
+``WRITE_ERR`` reading 0, and it keeps its value when ``WRITE_ERR`` is cleared,
+until the next failing B. The
 following table gives the fields.
 
 =========  ================  =========  ======  ==========================================
@@ -665,7 +667,8 @@ ERR_LINE   [27:0]            ``LINE``   0       Word address bits [31:4] of the 
 ERR_INFO   [23:0]            ``PC``     0       PC of the store.
 ERR_INFO   [28:24]           ``WARP``   0       Warp of the store.
 ERR_INFO   [31]              ``VALID``  0       The log has been written since reset.
-ERR_COUNT  [31:0]            ``COUNT``  0       Failing B taken since reset, saturating.
+ERR_COUNT  [31:0]            ``COUNT``  0       Failing B that answered a write since
+                                                 reset, saturating.
 =========  ================  =========  ======  ==========================================
 
 10.8 Counters (0x100)
@@ -687,7 +690,8 @@ k    Name                  Counts
 1    ``CNT_STORES``        Stores taken, zero masks included.
 2    ``CNT_LINE_READS``    AR transfers.
 3    ``CNT_LINE_WRITES``   AW transfers.
-4    ``CNT_PASSES``        Shared-memory passes.
+4    ``CNT_PASSES``        Shared-memory passes, counted in the cycle the
+                           pass is selected.
 5    ``CNT_CONFLICTS``     Passes after the first of a part (bank conflicts).
 6    ``CNT_HAZARD_STALL``  Cycles in which the head line is held by a hazard
                            rule.
