@@ -96,8 +96,11 @@ BLOCKS = {
     "lsu": Block("lsu", "dv/mutants/lsu_mutants.tsv", "dv/lsu/tb/tests.txt", "lsu",
                  ("rtl/lsu/core/*.sv", "rtl/lsu/ram/mws_lsu_*.sv"), "mws_lsu_", set(),
                  LSU_UNITS, LSU_TESTS, "lsu/",
-                 "# Mutant rows of Malvasia-LSU drawn by draw.py --block lsu with shuf from\n"
-                 "# dv/mutants/seed (draw labels under lsu/), {version}.\n")}
+                 "# Deliberate test faults of Malvasia-LSU for mutation testing. Each row is one\n"
+                 "# fault that is applied to a scratch copy of the RTL, never to the repository,\n"
+                 "# and run against the test named in the row. The lines were drawn by\n"
+                 "# draw.py --block lsu with shuf from the seed file dv/mutants/seed (draw labels\n"
+                 "# under lsu/), {version}.\n")}
 
 
 # -----------------------------------------------------------------------------
