@@ -2825,7 +2825,7 @@ module lsu_tb;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Cycle trace of the review tests
+  // Cycle trace of the directed timing tests
   // ---------------------------------------------------------------------------
   bit   tracing;
   logic idle_trace   [int];
@@ -2949,7 +2949,9 @@ module lsu_tb;
     int unsigned line;
     string       what;
 
+    // Every real response answers OKAY
     knobs_fixed(1);
+    u_axi.vary_okay = 1'b0;
     open_window(WINDOW_A);
     errors_expected = 1'b1;
     for (int round = 0; round < 8; round++) begin
@@ -2970,6 +2972,8 @@ module lsu_tb;
       u_axi.hold_ar = 1'b0;
       wait_drained(400);
       stop_trace();
+      $display("NOTE %s: AR in %s, stray R in %s, real R in %s", what, cycle_list(ar_fires),
+               cycle_list(stray_r_fires), cycle_list(r_fires));
       if (ar_fires.size() != 1) begin
         tb_fail($sformatf("%s: AR taken in cycles %s", what, cycle_list(ar_fires)));
       end else begin
@@ -2992,6 +2996,8 @@ module lsu_tb;
       u_axi.hold_w  = 1'b0;
       wait_drained(400);
       stop_trace();
+      $display("NOTE %s: AW in %s, stray B in %s, real B in %s", what, cycle_list(aw_fires),
+               cycle_list(stray_b_fires), cycle_list(b_fires));
       if (aw_fires.size() != 1) begin
         tb_fail($sformatf("%s: AW taken in cycles %s", what, cycle_list(aw_fires)));
       end else begin
@@ -3004,6 +3010,7 @@ module lsu_tb;
       send_alone(line_load(line + 1));
     end
     write_ctrl(ctrl_value & ~32'h6);
+    u_axi.vary_okay = 1'b1;
     errors_expected = 1'b0;
   endtask
 
@@ -3015,11 +3022,12 @@ module lsu_tb;
 
   int unsigned bad_lines[$];
 
-  task automatic poison_bad_lines(int count);
+  // Every third line answers DECERR with mixed set, the others SLVERR
+  task automatic poison_bad_lines(int count, bit mixed = 1'b1);
     bad_lines.delete();
     for (int k = 0; k < count; k++) begin
       bad_lines.push_back((GLOBAL_B >> 4) + 300 + 3 * k + random_below(3));
-      u_axi.poison_line(bad_lines[k], (k % 3 == 2) ? POISON_DECERR : POISON_SLVERR);
+      u_axi.poison_line(bad_lines[k], (mixed && k % 3 == 2) ? POISON_DECERR : POISON_SLVERR);
     end
   endtask
 
@@ -3063,6 +3071,8 @@ module lsu_tb;
     stop_trace();
     u_axi.b_not_before = 0;
 
+    $display("NOTE %s: Bs in cycles %s, STATUS 0x%08h in %0d, ERR_COUNT %0d in %0d", what,
+             cycle_list(b_fires), status, b_at + probe, count, b_at + probe + 2);
     check_fires(what, "B", b_fires, '{b_at, b_at + 1});
     if (status[STATUS_BIT_WRITE_ERR] !== (probe >= 2))
       tb_fail($sformatf(
@@ -3102,6 +3112,7 @@ module lsu_tb;
     apb.read(ADDR_STATUS, status, stray_at + probe);
     wait_cycles(8);
     stop_trace();
+    $display("NOTE %s: STATUS 0x%08h in %0d", what, status, stray_at + probe);
     if (write) check_fires(what, "stray B", stray_b_fires, '{stray_at});
     else check_fires(what, "stray R", stray_r_fires, '{stray_at});
     if (status[STATUS_BIT_PROTO_ERR] !== (probe >= 1))
@@ -3120,7 +3131,9 @@ module lsu_tb;
     write_ctrl((1 << CTRL_BIT_IRQ_WRITE) | (1 << CTRL_BIT_IRQ_PROTO));
     open_window(WINDOW_A);
     errors_expected = 1'b1;
-    poison_bad_lines(10);
+    poison_bad_lines(10, 1'b0);
+    u_axi.poison_line(bad_lines[8], POISON_DECERR);
+    u_axi.poison_line(bad_lines[9], POISON_DECERR);
     for (int probe = 0; probe < 4; probe++) write_error_timing(probe, 1'b1);
     write_error_timing(4, 1'b0);
     for (int probe = 0; probe < 2; probe++) begin
