@@ -1,11 +1,12 @@
-===========================
-Malvasia-WS Design Review
-===========================
+=============================================
+Malvasia-WS and Malvasia-LSU Design Review
+=============================================
 
 1. Scope
 ========
 
-The plan of the block was reviewed before design work by reviewers who had no
+Sections 1 to 3 hold the review of Malvasia-WS, and section 4 that of
+Malvasia-LSU. The plan of Malvasia-WS was reviewed before design work by reviewers who had no
 part in it and who had only the requirements and the plan. They worked
 concrete cases through it and kept only faults they could show. A second
 review of the revised plan added cases S1 to S5. The block as built departs
@@ -572,3 +573,263 @@ it was checked by reading only.
        drain.
      - ``exit_loads_outstanding``, ``load_error_after_exit``, reading only
        for the restart
+
+4. Malvasia-LSU
+===============
+
+4.1 Scope
+---------
+
+The plan of Malvasia-LSU was reviewed before design work by a reviewer who had
+no part in it and who had the requirements, the plan and the LSU port and
+memory rules of Malvasia-WS. Its cases LSU-1 to LSU-5 were fixed in the plan.
+The block as built was then reviewed by a second reviewer who had no part in
+the design and who read the requirements, the plan, its review and the
+Malvasia-LSU Interface Specification, but no RTL or testbench. That review
+added LSU-6 to LSU-14. Every fix is part of the Malvasia-LSU Interface
+Specification. The protocol models of section 4.4 were written and run before
+the line tracker and the load assembly were built. The last column names the
+tests that cover each case, all of them in the suite that ``make test`` runs.
+
+4.2 Findings
+------------
+
+The following table lists each failing case, its severity, the fix and the
+test that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 34 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - LSU-1
+     - Load tag 4 has lanes 0 to 7 global in one line and lanes 8 to 15
+       shared without conflict. The shared part writes its lanes and sets its
+       done flag in the cycle in which the only R takes the line count to
+       zero. If each path checks completion against the other's registered
+       state, neither pushes and the tag hangs. If each looks at the other's
+       next state, both push and the tag is answered twice.
+     - High
+     - One completion check per tag, from the combined next state of the line
+       count, the last-line flag and the shared-done flag, with exactly one
+       push. The cycle model has the shared completion as an event of its
+       own.
+     - ``mixed_complete_meet`` (the meeting is counted and required, at fixed
+       and random AXI latency), the cycle model
+   * - LSU-2
+     - Variant B of Malvasia-WS at 85 % ALU busy needs 0.106 loads per
+       cycle. With 32 tags the mean tag lifetime can be at most 301 cycles,
+       but a 300-cycle AXI latency plus the LSU's own cycles gives at least
+       308, which caps ALU busy at 83.1 %.
+     - High
+     - The joint condition is the core's: 300 cycles from request transfer to
+       response transfer at the LSU port, so the AXI latency is 300 less the
+       LSU's own cycles (294 from AR transfer to R, with the AR 4 cycles after
+       the take and the response 2 cycles after the R).
+     - Open: the joint test with Malvasia-WS is not built yet
+   * - LSU-3
+     - Load tag 7 with lanes inside window W0 waits in the input register.
+       An APB write moves ``SMEM_BASE``, and the request is split with the
+       new window, so its lanes read global memory.
+     - Medium
+     - The enable bit and ``SMEM_BASE[31:13]`` are copied into the input
+       register with the request, and the split uses the copy.
+     - ``window_change``
+   * - LSU-4
+     - Load tag 2 takes read entry 9 and ARREADY is held low. A stray R with
+       ID 9 is taken as entry 9's data. A stray B likewise retires the head
+       write before its AW went out.
+     - Low
+     - Each read entry has an issued bit set when its AR transfers, and R
+       matches only issued entries. B counts only against writes whose AW has
+       transferred.
+     - ``stray_responses``, the message model
+   * - LSU-5
+     - AR is valid four cycles after the take, against a target of three.
+       With ten shared and ten global loads completing together, either the
+       six-cycle shared bound or the bound after the last R is missed.
+     - Low
+     - The AR target is four cycles, and both latency bounds are stated for
+       an empty completion queue.
+     - ``perf_targets``, ``latency_contention`` (worst latencies reported)
+   * - LSU-6
+     - AXI latency 1. Entry 5's AR transfers in cycle 10, and a stray R with
+       ID 5 arrives in the same cycle and is dropped. The real R arrives in
+       cycle 11. Had the rule that drops an R repeating the previous cycle's
+       ID counted every R taken, the real R would be dropped and the load
+       would hang.
+     - High
+     - The rule counts only an R accepted in the previous cycle, as the RTL
+       already did. The specification says so.
+     - ``review_stray_same_cycle``
+   * - LSU-7
+     - Two failing B for two lines are taken in cycles 50 and 51. The cycle in
+       which a B changes ``STATUS``, ``ERR_COUNT``, the log and ``irq`` was
+       not stated. With the update one cycle after the take, the second B
+       could be read as taken while ``WRITE_ERR`` read 0 and log its line.
+     - Medium
+     - A B taken in cycle *t* is applied in *t* + 1, and its status, count
+       and log change at the end of *t* + 1, with the log condition read in
+       *t* + 1. A dropped R or B sets ``PROTO_ERR`` at the end of *t*.
+     - ``review_error_timing``
+   * - LSU-8
+     - ``WRITE_ERR`` is 0, and a failing B meets a W1C write of 0x6. The
+       meeting row said the log keeps the old line, section 10.7 that it is
+       written.
+     - Medium
+     - The meeting row now says the bit is set and the log is written only
+       if ``WRITE_ERR`` read 0 in that cycle.
+     - ``review_w1c_meet``
+   * - LSU-9
+     - A stray B carrying SLVERR matched both the failing-B row and the
+       dropped-B row of the error table.
+     - Medium
+     - A dropped R or B changes only ``PROTO_ERR``. ``WRITE_ERR``,
+       ``ERR_COUNT`` and the log count only a B that answers a write.
+     - ``review_stray_error_b``
+   * - LSU-10
+     - One-line stores with the B 20 cycles after the AW run at 16 / 23 lines
+       per cycle, not one, because a write queue entry is busy for
+       *Lb* + 3 cycles. The throughput table gave no latency condition.
+     - Medium
+     - Section 5.6 gives the rates of the read table, the write queue and the
+       tags as functions of the AXI latencies.
+     - ``review_throughput_latency``
+   * - LSU-11
+     - A one-pass shared store taken at *T* makes its memory access at
+       *T* + 3, and ``idle`` could be read as high at *T* + 3 or *T* + 4.
+     - Medium
+     - ``idle`` is high in the cycle after the memory access of the last
+       pass, *T* + 4.
+     - ``review_idle_shared_store``
+   * - LSU-12
+     - A setup phase in cycle 100, a reset cycle in 101 and the access phase
+       in 102: the outcome of the access was not defined.
+     - Medium
+     - The APB requester must be reset with the block, and an access whose
+       setup phase came before the last reset cycle is abandoned.
+     - ``reset_mid`` (the APB requester is reset with the block)
+   * - LSU-13
+     - A faulty subordinate sends a failing B in the cycle of the AW
+       transfer and the real B a cycle later. "Has transferred" could
+       include the current cycle.
+     - Low
+     - B counts only against writes whose AW transferred in an earlier cycle.
+     - ``review_stray_same_cycle``
+   * - LSU-14
+     - A 4-line load with ARREADY high. If an occupied AR register held the
+       next line even while it transfers, lines would leave every other
+       cycle.
+     - Low
+     - The tracker holds a line only while its channel register is occupied
+       and does not transfer in the same cycle.
+     - ``review_multi_line_rate``
+
+4.3 Cases That Held
+-------------------
+
+The review of the block as built also worked the following cases through the
+specification and found no fault. The following table lists each case with
+the test that covers it, or says that it was checked by reading only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Case
+     - Covered by
+   * - The ready and leave rules: a full input register always leaves when
+       ready is high, one-line streams run at one per cycle and two-line
+       streams at one per two cycles.
+     - ``perf_targets``
+   * - Shared load 6 cycles, AR or AW at *T* + 4, response 2 cycles after the
+       last R.
+     - ``perf_targets``
+   * - Read entry reuse: an R at *r* frees its entry at the end of *r* + 1,
+       so a legitimate R never repeats the previous cycle's ID.
+     - ``read_tables_full``, ``tag_reuse``
+   * - Read after write and write after read with the delayed free: release
+       is never early, and a later load always finds the store in the write
+       queue.
+     - ``store_load_two_warps``, ``write_after_read``, the message model
+   * - Store, load, store and load, store, load on one line wait on each
+       other in turn.
+     - ``random_mix`` (profile with few lines), the message model
+   * - The completion queue holds at most 32 tags, takes at most three pushes
+       a cycle and keeps the stated order.
+     - ``latency_contention``, assembly checker
+   * - A tag answered at *t* is reopened at the end of *t* + 2 at the
+       earliest, so no late write reaches it.
+     - ``tag_reuse``
+   * - The response payload is stable while ``lsu_rsp_ready`` is low.
+     - Testbench response checks in every test
+   * - An APB write and a take in one cycle use the old window.
+     - ``window_change``
+   * - A shared store pass followed by a load pass of the same word reads the
+       new value.
+     - ``random_mix``, ``bank_conflict_16``
+   * - Duplicate lanes of a store keep the higher lane in both paths, and
+       duplicate lanes of a load both get the word.
+     - ``broadcast``, ``random_mix``
+   * - No circular wait: every wait ends on an R or B that is never held off.
+     - ``read_tables_full``, the message model (no deadlock)
+   * - Reset: every valid and ready output is low in reset and every port
+       transfers in the first cycle after it.
+     - ``reset_mid``, ``random_init``
+   * - Counter LO then HI across a carry gives one value, and the nine
+       counters fill 0x100 to 0x147.
+     - ``apb_regs`` (the carry by reading only)
+   * - The port matches the Malvasia-WS LSU port signal for signal, with tag
+       reuse in the cycle after the response and both readies from
+       registers.
+     - Reading only, until the joint test is built
+   * - The joint ALU-busy condition in variant B: an AXI latency of 294
+       cycles from AR to R keeps about 32 of the 64 read entries busy, so the
+       tags stay the only limit.
+     - Reading only, until the joint test is built
+
+4.4 Protocol Models
+-------------------
+
+The Murphi models of the ordering protocol (Malvasia-LSU Interface
+Specification, section 11) were written and run before the line tracker and
+the load assembly. The following table lists the counterexamples that they
+gave on the way, each with the rule that closes it and its test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 34 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LSU-15
+     - A load of line 0 is taken in cycle 1, its AR transfers in cycle 4 and
+       its R with ID 0 in cycle 5. The entry stays valid and issued until the
+       R is applied, so a stray R with ID 0 in cycle 6 is taken as a second R.
+     - High
+     - An R repeating the ID of the R accepted in the previous cycle is
+       dropped and flagged.
+     - ``model_stray_r_after_r``
+   * - LSU-16
+     - A store's AW and W transfer in cycle 4 and its B arrives in cycle 5. If
+       the count of unanswered writes fell only when the write queue pops, a
+       stray B in cycle 6 would retire the next write.
+     - High
+     - The count falls in the cycle the B is taken.
+     - ``model_stray_b_after_b``
+   * - LSU-17
+     - The mixed load of LSU-1 in the cycle model: its R is applied in the
+       cycle in which its shared part finishes. With the completion checked
+       by each path against the other's registered state the load is never
+       answered, and against the other's next state it is answered twice.
+     - High
+     - One check per tag on the combined next state (LSU-1). The committed
+       model passes, and both planted copies fail.
+     - ``mixed_complete_meet``, ``make model``

@@ -700,3 +700,57 @@ k    Name                  Counts
 8    ``CNT_REQ_STALL``     Cycles with ``lsu_req_valid`` high and
                            ``lsu_req_ready`` low.
 ===  ====================  ================================================
+
+11. Protocol Models
+===================
+
+The ordering of loads and stores over AXI was model-checked in Murphi before
+the line tracker and the load assembly were built. ``make model`` runs both
+models and a planted copy of each for the faults below, and passes only if
+the models end with no error and no deadlock after a full search and every
+planted copy gives a counterexample. It is not part of CI, because it needs
+the Debian package rumur.
+
+The following table gives the two models.
+
+=================  ================================================  =================================
+Model              Contents and size                                 Checks
+=================  ================================================  =================================
+``lsu_message``    The LSU's hazard rules and ID use against an      Each load returns the last store
+                   AXI subordinate that reorders reads, delays       to its line taken before it, each
+                   responses and performs each access at any point   load is answered once, an ID is
+                   between address and response. Stray R and B. 2    held by one read, R matches only
+                   lines, 1 write queue entry, 2 read IDs.           its read, no deadlock.
+                   132,832 states.
+``lsu_cycle``      Coalescer, line register, tracker, R and B        Each load answered exactly once,
+                   intake and load assembly, cycle by cycle, with    after all its lines and its
+                   the shared part's completion as an event of its   shared part, with its data and
+                   own. 2 lanes, 2 tags, 2 lines, 2 read entries,    error flag, no tag pushed twice,
+                   1 write entry. 1,534,708 states.                  no queue overflow, no deadlock.
+=================  ================================================  =================================
+
+Planted copies without the read-after-write rule, without the
+write-after-read rule, with R matched without the issued bit, and with the
+completion checked by each path against the other's registered state or next
+state each give a counterexample.
+
+While the models were written they showed two faults of a literal reading of
+the plan, and the rules of section 8 close both. A stray R in the cycle after
+the real R of the same ID would be taken as a second R, because the entry is
+freed only when the R is applied, so an R repeating the ID of the R accepted
+in the previous cycle is dropped. A stray B in the cycle after a real B would
+retire a write if the count of unanswered writes fell only when the write
+queue pops, so it falls when the B is taken. The models also fixed these
+rules, which sections 5 and 6 state: entries freed in a cycle stop blocking
+only in the next cycle, the line register advances in the cycle its channel
+register transfers, two loads of one line may be outstanding together, and
+stores change no assembly counter.
+
+The models leave out the following. The message model has single-line loads
+with one word and no tags, no shared path, no cycle timing, no errors and no
+reset, and with one write entry it does not exercise two writes of one line.
+The cycle model reduces the shared path to one completion event per load,
+has a global queue of one part, one word per line, single-lane stores to one
+line, AW and W that transfer together, stray R and B as invariants on every
+state rather than as events, and no sticky bits, counters, interrupt or
+reset. Those are covered by the simulation tests.
