@@ -1,0 +1,203 @@
+===============================
+Malvasia-LSU Verification Plan
+===============================
+
+1. Testbench
+============
+
+Malvasia-LSU is verified at its top level by one SystemVerilog testbench
+(module ``lsu_tb``) that drives every port of ``mws_lsu_top``. The testbench
+and the reference model were written from the Malvasia-LSU Interface
+Specification and the port list of the top, by engineers who did not read the
+RTL. Expected values come from a C reference model over DPI, never from the
+design. The bank scheduler, the hardest unit of the shared path, also has a
+unit testbench with a model of its own.
+
+The following table lists the testbench components.
+
+===========================  ====================================================
+Component                    Role
+===========================  ====================================================
+``mws_lsu_tb_core``          Drives the request port from the generator or from
+                             directed code, picks a free tag for each load,
+                             holds valid and payload until the take, and drives
+                             ``lsu_rsp_ready`` with random stretches low.
+``mws_lsu_tb_axi``           AXI subordinate with its own word memory. Holds off
+                             each channel at random, performs each access at a
+                             random cycle between its address and its response,
+                             reorders R, orders B against R freely, answers
+                             poisoned lines with SLVERR or DECERR, and injects
+                             stray R and B on demand, also in exact cycles. A
+                             fixed-latency mode serves the performance tests.
+                             It checks the AXI rules it sees.
+``mws_lsu_tb_apb_bus``       APB requester, with access phases placed in chosen
+                             cycles.
+``mws_lsu_dpi_pkg``          Imports of the reference model and generator.
+``lsu_tb``                   Clock, reset, watchdogs, window and counter
+                             shadows, response and idle checks, the tests and
+                             the ``PERF`` lines.
+===========================  ====================================================
+
+Words of global memory that no request has written read as a hash of their
+address, and the model learns each word the first time a request names it.
+Shared memory is filled by stores before random traffic reads it, because its
+contents are undefined at power-up. A run fails on a mismatch, on an
+assertion of a bound checker, on a port rule broken, or when its cycle
+watchdog or its no-progress watchdog expires, so a hang is a failure.
+
+2. Reference Model
+==================
+
+The reference model (``dv/lsu/model``) is transaction level. It holds word
+arrays for shared memory (8192 words, each with a known flag) and for global
+memory (sparse), applies each request in the order taken with the window that
+applies to it, and records the expected data, the known lanes and the error
+flag of each load. Every response is compared with that record, and each
+load must be answered exactly once. A reset makes every shared word written by
+a store since the last cycle with ``idle`` high unknown, because such a store
+may or may not have been performed. The testbench then copies its AXI memory
+into the model. The model also keeps the write-error count and the first
+failing line, warp and PC.
+
+The random generator belongs to the model. It draws whole instructions from
+seven profiles (mixed, global single line, global distinct lines, shared
+conflict-free, shared 16-way conflict, hazard-heavy and load-heavy), with
+global lines from a small pool so that loads and stores meet on lines, and
+negative immediates so that addresses wrap.
+
+``make test`` first runs the model self-test (``model-selftest-lsu``). It
+checks hand-computed cases of each address and window rule, duplicate lanes,
+zero masks, poisoned lines, the error log, reset and tag reuse, and then feeds
+random traffic of every profile through the model with planted wrong lanes,
+wrong error flags and responses for free tags, each of which must be
+reported.
+
+3. Tests
+========
+
+Each test runs on fixed seeds, listed with its run options in
+``dv/lsu/tb/tests.txt``. Every run has backpressure on the response port, and
+the random and directed tests also hold off every AXI channel unless they
+measure a figure. The following table lists the tests.
+
+============================  ===================================================
+Test                          What it covers
+============================  ===================================================
+``smoke``                     A few loads and stores of each kind.
+``random_mix``                Profile mixed, 8000 instructions, lines poisoned in
+                              the middle third, six seeds.
+``random_load_heavy``         Load-heavy profile, three seeds.
+``one_line_all_lanes``        All 16 lanes in one line, loads and stores.
+``distinct_lines_16``         16 lanes in 16 lines.
+``broadcast``                 Lanes on one shared word.
+``bank_conflict_16``          16 lanes on one bank in 16 rows.
+``mixed_shared_global``       Instructions with shared and global lanes.
+``store_load_two_warps``      Store then load of one line from two warps (read
+                              after write).
+``write_after_read``          Load then store of one line.
+``read_tables_full``          64 reads and 16 writes outstanding.
+``tag_reuse``                 A tag reused in the cycle after its response.
+``window_change``             ``SMEM_BASE`` written while a mixed request waits
+                              behind a 16-way conflict, and in the cycle of a
+                              take (review case LSU-3).
+``mixed_complete_meet``       The shared part and the last R of one load
+                              complete in one cycle, counted and required
+                              (review case LSU-1).
+``stray_responses``           Stray R and B while AR and AW are held off (review
+                              case LSU-4).
+``read_error``                SLVERR and DECERR on loads.
+``write_error``               SLVERR and DECERR on stores, the sticky bit, the
+                              log, the count and ``irq``.
+``zero_mask``                 Loads and stores with a zero mask.
+``apb_regs``                  Every register, reset values, PSLVERR cases,
+                              counters with freeze and clear, and the hold.
+``reset_mid``                 Reset in mid-traffic, then a request and an APB
+                              access in the first cycle after it.
+``random_init``               Random start state of the block, then reset.
+``idle_output``               ``idle`` through takes, responses and B.
+``perf_targets``              The figures of section 5.6 of the specification.
+``latency_contention``        Ten shared and ten global loads completing
+                              together (review case LSU-5).
+``review_*``                  The seven tests of the as-built review cases
+                              LSU-6 to LSU-14 (Malvasia-WS and Malvasia-LSU
+                              Design Review, section 4).
+``unit:lsu_bank_sched``       Bank scheduler unit testbench: directed and random
+                              parts against its own pass model, with a reset in
+                              a 16-pass part.
+============================  ===================================================
+
+4. Checkers
+===========
+
+Each unit has a bound checker in ``rtl/lsu/checkers`` whose concurrent
+assertions run in every test. They hold the core and AXI handshake rules, the
+hazard rules (no AR for a line with a write in the queue, no AW for a line
+with a read in the table), read ID ownership, R taken only for issued
+entries, each queue's count and order, the one completion of each load, the
+APB rules and the counter and interrupt formulas. The Malvasia-LSU
+Microarchitecture lists the assertions of each checker. A checker disables
+itself in a reset cycle and in the first edge after one, because
+``disable iff`` reads ``rst_n`` unsampled.
+
+5. Protocol Models
+==================
+
+The ordering protocol was model-checked before the line tracker and the load
+assembly were written (``make model``, outside CI, with rumur). Section 4.4
+of the Malvasia-WS and Malvasia-LSU Design Review gives the models, their
+sizes, what they check and what they leave out.
+
+6. Performance Measurement
+==========================
+
+The testbench counts cycles between a take and its response, between a take
+and its AR or AW, and between the last R of a load and its response, and
+prints them as ``PERF`` lines. ``perf_targets`` runs each shape with a
+fixed-latency AXI and ready high, and fails when a figure misses its target.
+
+7. Results
+==========
+
+The figures below were measured by ``make test BLOCK=lsu``, seed 1. All 68
+runs of the list pass, 65 top-level runs and 3 of the unit testbench. The following table
+gives the figures of section 5.6 of the specification.
+
+=============================================  ===========  ==========
+Figure (``perf_targets``)                      Target       Measured
+=============================================  ===========  ==========
+Global, all lanes in one line                  1 cycle      1.00
+Shared, conflict-free                          1 cycle      1.00
+Global, *k* = 2, 4, 8, 16 lines                *k* cycles   *k*
+Shared, *k* = 2, 4, 8, 16 rows in one bank     *k* cycles   *k*
+Mixed, 1 to 8 lines with 1 to 8 rows           Larger + 1   Larger
+Shared load, take to response valid            6 cycles     6
+Take to AR or AW valid                         4 cycles     4
+Last R to response valid                       2 cycles     2
+=============================================  ===========  ==========
+
+Under contention (``latency_contention``, ten shared and ten global loads
+completing together) the worst shared take-to-response was 15 cycles and the
+worst last-R-to-response 12 cycles. ``review_throughput_latency`` measured
+0.683 loads per cycle at an R latency of 40 cycles against 32 / 47 = 0.681,
+and 0.485 store lines per cycle at a B latency of 30 cycles against
+16 / 33 = 0.485, and one per cycle at 25 and 13 cycles.
+
+7.1 Mutants
+-----------
+
+The 30 rows of ``dv/mutants/lsu_mutants.tsv`` were drawn by
+``make mutants-draw BLOCK=lsu`` across the eight units, 15 in control logic
+and 15 in data, and committed before any run. They are deliberate test
+faults, each applied to a scratch copy. ``make mutants BLOCK=lsu`` killed 27.
+m018 (the default of the counter word, seen only for a counter index that the
+decode never selects), m022 and m023 (the default of the lane-pair matrices
+above their diagonal, which no consumer reads) survived, and section 7.2 of
+this plan gives how each is answered.
+
+8. Not Run
+==========
+
+The following checks of the requirements have not been run on Malvasia-LSU
+yet: line and branch coverage and the cover points of the meetings, formal
+proofs, synthesis, layout, equivalence of a netlist and netlist simulation,
+and the joint test with Malvasia-WS.

@@ -1,4 +1,10 @@
-# Malvasia-WS
+# Malvasia-WS and Malvasia-LSU
+
+This repository holds two blocks of one 16-lane shader core, each usable
+alone: Malvasia-WS, the warp scheduler and operand-collection engine, and
+Malvasia-LSU, the coalescing load-store unit that connects to the LSU port of
+Malvasia-WS signal for signal. Malvasia-LSU is described from the section of
+its own name on.
 
 Malvasia-WS is the warp scheduler and operand-collection engine of one 16-lane
 shader core. It holds 32 resident warps of 16 threads in a two-level
@@ -17,14 +23,15 @@ Both variants are built from one source tree, with the following sizes.
 
 ## Release
 
-This is release 1.0. It contains the RTL of both variants (`rtl/`), the
+Malvasia-WS is at release 1.0. It contains the RTL of both variants (`rtl/`), the
 testbench, reference model, proofs and mutant table (`dv/`), the constraints
 and layout settings (`syn/`), the register header (`sw/mws_regs.h`), the tool
 flow (`tools/`) and the documents below. Every check of the requirements was
 run on the RTL of this release: lint, elaboration, tests, coverage, formal
 proofs and mutants by `.ci/run`, and synthesis, unit-by-unit layout, sign-off,
 equivalence and netlist simulation of both variants by the make targets below.
-The results, what was not run and the known issues follow.
+The results, what was not run and the known issues follow. Malvasia-LSU is
+new in this tree and not yet released (see its section).
 
 ## Block diagram
 
@@ -79,9 +86,10 @@ The documents are in `doc/`, in reStructuredText.
 
 - Malvasia-WS Interface Specification: ports, registers, instruction set and ordering rules.
 - Malvasia-WS Microarchitecture: units, pipeline and timing of the block as built.
-- Malvasia-WS Design Review: the failing cases found in review, their fixes and tests.
+- Malvasia-WS and Malvasia-LSU Design Review: the failing cases found in review of both blocks, their fixes and tests.
 - Malvasia-WS Verification Plan: the test plan, with testbench, checkers, cover points and results.
 - Malvasia-WS Synthesis and Layout Report: synthesis, layout, equivalence and netlist simulation.
+- Malvasia-LSU Interface Specification, Malvasia-LSU Microarchitecture and Malvasia-LSU Verification Plan (`doc/lsu_*.rst`).
 
 ## Building and testing
 
@@ -95,12 +103,12 @@ The CI command `.ci/run` runs `lint`, `elab`, `test`, `formal`, `coverage` and
 
 | Target                            | What it does                                                                |
 |-----------------------------------|-----------------------------------------------------------------------------|
-| `lint`                            | Verilator `-Wall` and slang on each variant, waivers in `rtl/lint.vlt`       |
+| `lint`                            | Verilator `-Wall` and slang on each variant and on the LSU, waivers in `rtl/lint.vlt` |
 | `elab`                            | Elaboration checks: no latch, loop, undriven or multiply driven net          |
-| `test`                            | Reference-model self-test, unit testbenches and every top-level test        |
+| `test`                            | Reference-model self-tests, unit testbenches and every top-level test of both blocks |
 | `coverage`                        | Line, branch and cover point figures with Verilator                         |
 | `formal`, `formal-planted`        | SymbiYosys proofs of four units, then each proof with a planted fault       |
-| `mutants`                         | Each row of `dv/mutants/mutants.tsv` on a scratch copy of the RTL           |
+| `mutants`                         | Each row of `dv/mutants/mutants.tsv`, then of `dv/mutants/lsu_mutants.tsv` for the LSU units enabled in `dv/mutants/lsu_enabled_units.txt`, on a scratch copy of the RTL |
 | `mutants-prove`, `mutants-draw`   | Proofs of surviving mutants with eqy, and the draw of new rows              |
 | `synth`                           | Synthesis of one variant at the slow corner (`make synth VARIANT=a`)        |
 | `pnr`, `pnr-units`                | Layout of one unit (`make pnr VARIANT=a UNIT=mws_fetch`) or of every unit   |
@@ -111,6 +119,11 @@ The CI command `.ci/run` runs `lint`, `elab`, `test`, `formal`, `coverage` and
 | `equiv`                           | `equiv-rtl`, `equiv-glue` and `equiv-pnr` in turn                            |
 | `equiv-planted`                   | Unit or glue proof on a copy with one planted AND-to-OR fault, which must fail |
 | `gls`                             | Netlist simulation of the smoke test from unknown values                    |
+| `model`                           | Protocol models of the LSU (not in CI, needs the Debian package rumur)      |
+
+`lint`, `elab`, `test`, `mutants` and `mutants-draw` take `BLOCK=ws` or
+`BLOCK=lsu` to work on one block, and both blocks without it. `coverage`,
+`formal` and the targets from `synth` on cover Malvasia-WS only.
 
 `make test ONLY='regex' VARIANT=a` runs the tests whose names match, in one
 variant, and `TEST_JOBS=2` limits the parallel runs. The targets from `synth`
@@ -184,3 +197,82 @@ The failing tests stay in the suite and are listed in `dv/known_issues.txt`.
 - The write bound of the result buffers (Malvasia-WS Interface Specification, section 13) is proved only at 8 entries. At the sizes of the variants the proofs did not close, and the bound is checked by assertion in simulation.
 - Timing: `make synth` meets 3.0 ns at its default speed goal. At the balanced goal the path report before buffering fails by 411.0 ps (A) and 220.4 ps (B), on the outcome of the select loop loaded in the selection cycle by the scoreboard, lifecycle, instruction buffer, load tag and fetch units.
 - Layout: the 13 units and the glue are laid out each on its own (`make pnr-units`), but the wires between them, a floorplan of the whole block and its GDS have not been made, so the setup timing between the units rests on the synthesis estimate. The port delays give each unit-to-unit wire its hold budget. `mws_ibuffer` and `mws_fault_queue` of variant A are laid out with hold margins of 5 ps and 0 ps against the 20 ps of `syn/config.mk`, because at 20 ps hold repair stopped at its buffer cap and BC hold failed after route (earlier RTL). Variant A did not close when laid out whole (earlier RTL), and variant B has not been laid out whole.
+
+## Malvasia-LSU
+
+Malvasia-LSU is the coalescing load-store unit of the same core. It takes
+loads and stores from the LSU port of Malvasia-WS (top `mws_lsu_top`, the
+same signals and widths), serves lanes inside a 32 KiB shared-memory window
+from 16 banks with bank-conflict replay, coalesces the other lanes into
+64-byte line transfers on an AXI4 manager port, and answers loads out of
+order. It performs requests in the order it takes them, so a load sees every
+store taken before it.
+
+This block is new in this tree and not yet released. Its specification,
+microarchitecture, RTL, bound checkers, reference model, testbench, tests,
+protocol models and mutant table are in. The requirements' coverage, formal
+proofs, synthesis, layout, equivalence and netlist simulation of the LSU have
+not been run yet, nor the joint test with Malvasia-WS.
+
+### Block diagram
+
+```
+      core request                                   APB4   irq  idle
+           |                                           |      ^    ^
+   +-------v--------+                              +---v------+----+---+
+   | request stage  |  address adds, window split  |   csr, counters   |
+   | input register |  lane-pair matrices          |   error log       |
+   +---+--------+---+                              +-------------------+
+       |        |
+ shared queue  global queue
+       |        |
++------v-----+ +v--------------+      +---------------------+
+| bank       | | coalescer     |      | AXI manager         |
+| scheduler  | | line register |      | AR, AW, W registers |---> AXI4
++------+-----+ +-------+-------+      | R, B intake         |<---
+       |               |              +----^-----------+----+
++------v-----+ +-------v-------+           |           |
+| shared     | | line tracker  +-----------+           |
+| memory     | | 64 reads,     |<----------------------+
+| 32 macros  | | 16 writes     |
++------+-----+ +-------+-------+
+       |               |
+       +-------+-------+
+               |
+      +--------v---------+
+      | load assembly    |
+      | 32 tags,         |---> core response
+      | completion queue |
+      +------------------+
+```
+
+### Features
+
+- Request port and response port equal to the LSU port of Malvasia-WS: 32 load tags, out-of-order responses, tag reuse in the cycle after the response.
+- Shared memory of 16 banks of 512 x 32 bits, each tiled from two ASAP7 `fakeram7_256x32` macros, one pass per cycle with broadcast reads and the highest lane winning on a store.
+- Coalescing of global lanes into one 64-byte line per cycle, with word strobes and merged store data.
+- Line tracker of 64 reads (read ID = entry) and 16 in-order writes on one ID, with read-after-write and write-after-read holds by line. R and B are never held off.
+- Load assembly per tag from both paths, with one completion check per tag and a 32-entry completion queue.
+- Errors: failing reads answered with the error bit, failing writes logged with line, warp and PC, stray R and B dropped and flagged, interrupt.
+- APB4 registers with the window, 9 counters of 48 bits and the `idle` output for a distributor.
+
+### Measured results
+
+The following table gives the figures of the specification, measured by
+`make test BLOCK=lsu` (`perf_targets`, seed 1) with a fixed-latency AXI and
+ready high.
+
+| Figure                                          | Target            | Measured        |
+|-------------------------------------------------|-------------------|-----------------|
+| Global, all lanes in one line                   | 1 per cycle       | 1.00            |
+| Shared, conflict-free                           | 1 per cycle       | 1.00            |
+| Global with *k* lines, shared with *k* rows     | *k* cycles        | *k* (2 to 16)   |
+| Mixed instruction                               | larger part + 1   | larger part     |
+| Shared load, take to response                   | 6 cycles          | 6               |
+| Take to AR or AW                                | 4 cycles          | 4               |
+| Last R to response                              | 2 cycles          | 2               |
+| Reads and writes outstanding (`read_tables_full`) | 64 and 16       | 64 and 16       |
+
+With ten shared and ten global loads completing together
+(`latency_contention`) the worst take-to-response of a shared load was 15
+cycles and the worst last-R-to-response 12 cycles.
