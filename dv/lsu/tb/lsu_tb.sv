@@ -2834,6 +2834,7 @@ module lsu_tb;
   int   ar_fires     [  $];
   int   aw_fires     [  $];
   int   r_fires      [  $];
+  int   r_fire_ids   [  $];
   int   b_fires      [  $];
   int   stray_r_fires[  $];
   int   stray_b_fires[  $];
@@ -2848,8 +2849,12 @@ module lsu_tb;
       if (axi_arvalid === 1'b1 && axi_arready) ar_fires.push_back(cycle);
       if (axi_awvalid === 1'b1 && axi_awready) aw_fires.push_back(cycle);
       if (axi_rvalid && axi_rready === 1'b1) begin
-        if (axi_r_stray) stray_r_fires.push_back(cycle);
-        else r_fires.push_back(cycle);
+        if (axi_r_stray) begin
+          stray_r_fires.push_back(cycle);
+        end else begin
+          r_fires.push_back(cycle);
+          r_fire_ids.push_back(int'(axi_rid));
+        end
       end
       if (axi_bvalid && axi_bready === 1'b1) begin
         if (axi_b_stray) stray_b_fires.push_back(cycle);
@@ -2865,6 +2870,7 @@ module lsu_tb;
     ar_fires.delete();
     aw_fires.delete();
     r_fires.delete();
+    r_fire_ids.delete();
     b_fires.delete();
     stray_r_fires.delete();
     stray_b_fires.delete();
@@ -3597,6 +3603,242 @@ module lsu_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Test: model_stray_r_after_r
+  // ---------------------------------------------------------------------------
+  int unsigned stray_line;
+
+  // Loads of 16 lines each keep every read ID up to the followed one in use.
+  // The stray R repeats the ID of the real R taken in the cycle before it,
+  // while that entry is still held.
+  task automatic stray_after_r(string what, int id, logic [1:0] resp, bit irq_enabled);
+    int unsigned addresses       [NUM_LANES];
+    int          load_count;
+    longint      answered_before;
+    longint      errors_before;
+    int          real_at;
+    int          stray_at;
+
+    write_ctrl((ctrl_value & ~(1 << CTRL_BIT_IRQ_PROTO)) |
+               (irq_enabled ? 1 << CTRL_BIT_IRQ_PROTO : 0));
+    wait_drained();
+    answered_before = responses;
+    errors_before   = error_responses;
+    load_count      = (id / 16 + 2 > 4) ? 4 : id / 16 + 2;
+    start_trace();
+    u_axi.inject_r_after_r(id, resp);
+    for (int k = 0; k < load_count; k++) begin
+      foreach (addresses[lane])
+      addresses[lane] = 16 * (stray_line + 16 * k + lane) + random_below(16);
+      send(shaped(1'b0, 32'hFFFF, addresses));
+    end
+    stray_line += 16 * load_count;
+    wait_drained();
+    wait_cycles(8);
+    stop_trace();
+
+    real_at = -1;
+    foreach (r_fire_ids[k]) if (r_fire_ids[k] == id && real_at < 0) real_at = r_fires[k];
+    $display("NOTE %s: real R in %0d, stray R in %s, %0d loads", what, real_at,
+             cycle_list(stray_r_fires), load_count);
+    if (real_at < 0) begin
+      tb_fail($sformatf("%s: no R with ID %0d taken", what, id));
+      return;
+    end
+    stray_at = real_at + 1;
+    check_fires(what, "stray R", stray_r_fires, '{stray_at});
+    if (responses - answered_before != load_count)
+      tb_fail($sformatf("%s: %0d responses for %0d loads", what, responses - answered_before,
+                        load_count));
+    if (error_responses != errors_before)
+      tb_fail($sformatf("%s: %0d responses with an error", what, error_responses - errors_before));
+    check_level(what, "irq", irq_trace, stray_at - 4, stray_at + 1, 1'b0);
+    check_level(what, "irq", irq_trace, stray_at + 2, stray_at + 6, irq_enabled);
+    check_dropped(what, irq_enabled, 0);
+  endtask
+
+  task automatic test_model_stray_r_after_r();
+    int          ids  [$];
+    logic  [1:0] codes[3];
+    string       names[3];
+
+    knobs_calm();
+    u_axi.latency_min = 70;
+    u_axi.latency_max = 90;
+    errors_expected   = 1'b1;
+    stray_line        = (GLOBAL_B >> 4) + 4000;
+    ids               = '{0, 1, 2, 7, 15, 16, 30, 31, 32, 47, 62, 63};
+    repeat (4) ids.push_back(random_below(64));
+    codes = '{AXI_RESP_SLVERR, AXI_RESP_OKAY, AXI_RESP_DECERR};
+    names = '{"SLVERR", "OKAY", "DECERR"};
+    foreach (ids[k]) begin
+      u_core.rsp_ready_pct = (k % 4 == 3) ? 50 : 100;
+      stray_after_r($sformatf("stray R %s after the R of ID %0d", names[k%3], ids[k]), ids[k],
+                    codes[k%3], k % 2 == 0);
+    end
+    u_core.rsp_ready_pct = 100;
+    write_ctrl(ctrl_value & ~32'h6);
+    errors_expected = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test: model_stray_b_after_b
+  // ---------------------------------------------------------------------------
+  // The first store has its AW and W transferred and its B held back. The
+  // second store is then held at AW, at W too when asked, and a load of its
+  // line waits behind it. The B of the first store is taken in cycle c and a
+  // stray B in c+1, when no write whose AW transferred is unanswered.
+  task automatic stray_after_b(string what, int unsigned first_line, int unsigned second_line,
+                               logic [1:0] resp, bit hold_data, bit irq_enabled);
+    int unsigned addresses    [NUM_LANES];
+    request_t    first;
+    apb_data_t   line_before;
+    apb_data_t   info_before;
+    apb_data_t   count_before;
+    apb_data_t   status;
+    bit          first_fails;
+    longint      aw_before;
+    longint      w_before;
+    int          waited;
+    int          stray_at;
+
+    write_ctrl((ctrl_value & ~32'h6) | (irq_enabled ? 1 << CTRL_BIT_IRQ_PROTO : 0));
+    wait_drained();
+    apb.read(ADDR_ERR_LINE, line_before);
+    apb.read(ADDR_ERR_INFO, info_before);
+    apb.read(ADDR_ERR_COUNT, count_before);
+    first_fails        = u_axi.poison.exists(first_line);
+
+    // First store up to its B
+    u_axi.b_not_before = cycle + 100_000;
+    aw_before          = u_axi.aw_count;
+    w_before           = u_axi.w_count;
+    first              = line_store(first_line, 4, 32'h44_0000 + random_below(32'h1_0000));
+    send(first);
+    waited = 0;
+    while ((u_axi.aw_count == aw_before || u_axi.w_count == w_before) && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 100) tb_fail($sformatf("%s: first store not sent", what));
+
+    // Second store and a load of its line
+    u_axi.hold_aw = 1'b1;
+    u_axi.hold_w  = hold_data;
+    foreach (addresses[lane]) addresses[lane] = 16 * second_line + lane;
+    send(shaped(1'b1, 32'hFFFF, addresses));
+    foreach (addresses[lane]) addresses[lane] = 16 * second_line + 15 - lane;
+    send(shaped(1'b0, 32'hFFFF, addresses));
+    wait_address(1'b1);
+    ar_lines.delete();
+    start_trace();
+    wait_cycles(4);
+    if (u_axi.early_data.size() != int'(!hold_data))
+      tb_fail($sformatf("%s: %0d W ahead of their AW", what, u_axi.early_data.size()));
+
+    // Real B of the first store, stray B right behind it
+    u_axi.inject_b_after_b(resp);
+    u_axi.b_not_before = cycle + 2;
+    wait_cycles(24);
+    $display("NOTE %s: real B in %s, stray B in %s", what, cycle_list(b_fires),
+             cycle_list(stray_b_fires));
+    if (b_fires.size() != 1) begin
+      tb_fail($sformatf("%s: real B taken in cycles %s", what, cycle_list(b_fires)));
+      stray_at = cycle - 20;
+    end else begin
+      stray_at = b_fires[0] + 1;
+      check_fires(what, "stray B", stray_b_fires, '{stray_at});
+    end
+    if (u_axi.aw_count != aw_before + 1) tb_fail($sformatf("%s: held AW transferred", what));
+    foreach (ar_lines[k]) begin
+      if (ar_lines[k] == second_line)
+        tb_fail($sformatf("%s: read of the held store's line raised", what));
+    end
+    check_level(what, "idle", idle_trace, stray_at - 2, stray_at + 16, 1'b0);
+    check_level(what, "irq", irq_trace, stray_at - 4, stray_at + 1, 1'b0);
+    check_level(what, "irq", irq_trace, stray_at + 2, stray_at + 16, irq_enabled);
+    apb.read(ADDR_STATUS, status);
+    if (status[STATUS_BIT_PROTO_ERR] !== 1'b1)
+      tb_fail($sformatf("%s: STATUS.PROTO_ERR not set", what));
+    if (status[STATUS_BIT_WRITE_ERR] !== first_fails)
+      tb_fail($sformatf("%s: STATUS.WRITE_ERR %b, expected %b", what,
+                        status[STATUS_BIT_WRITE_ERR], first_fails));
+    if (first_fails) begin
+      line_before = first_line;
+      info_before = error_info(first);
+    end
+    apb.read_check(ADDR_ERR_LINE, line_before, '1, {what, ": ERR_LINE"});
+    apb.read_check(ADDR_ERR_INFO, info_before, '1, {what, ": ERR_INFO"});
+    apb.read_check(ADDR_ERR_COUNT, count_before + first_fails, '1, {what, ": ERR_COUNT"});
+    apb.write(ADDR_STATUS, 1 << STATUS_BIT_PROTO_ERR);
+    wait_cycles(2);
+    if (irq !== 1'b0) tb_fail($sformatf("%s: irq high after PROTO_ERR was cleared", what));
+
+    // The second store answered by its own B, and the load behind it
+    u_axi.hold_aw = 1'b0;
+    u_axi.hold_w  = 1'b0;
+    wait_drained();
+    wait_cycles(4);
+    stop_trace();
+    $display("NOTE %s: AW in %s, real B in %s, AR in %s", what, cycle_list(aw_fires),
+             cycle_list(b_fires), cycle_list(ar_fires));
+    if (b_fires.size() != 2 || stray_b_fires.size() != 1 || aw_fires.size() != 1) begin
+      tb_fail($sformatf("%s: AW in %s, real B in %s, stray B in %s", what, cycle_list(aw_fires),
+                        cycle_list(b_fires), cycle_list(stray_b_fires)));
+    end else if (ar_fires.size() != 1 || ar_fires[0] < b_fires[1] + 3) begin
+      tb_fail($sformatf("%s: load AR in %s with the store's B in %0d", what,
+                        cycle_list(ar_fires), b_fires[1]));
+    end
+    apb.read(ADDR_STATUS, status);
+    if (status[STATUS_BIT_PROTO_ERR] !== 1'b0)
+      tb_fail($sformatf("%s: STATUS.PROTO_ERR set by the second store's B", what));
+    if (status[STATUS_BIT_WRITE_ERR] !== first_fails)
+      tb_fail($sformatf("%s: STATUS.WRITE_ERR %b after the second store, expected %b", what,
+                        status[STATUS_BIT_WRITE_ERR], first_fails));
+    apb.read_check(ADDR_ERR_LINE, line_before, '1, {what, ": ERR_LINE at the end"});
+    apb.read_check(ADDR_ERR_INFO, info_before, '1, {what, ": ERR_INFO at the end"});
+    apb.read_check(ADDR_ERR_COUNT, count_before + first_fails, '1, {what, ": ERR_COUNT at the end"
+                   });
+    if (first_fails) begin
+      clear_write_error();
+      lsu_model_clear_error_log();
+    end
+  endtask
+
+  task automatic test_model_stray_b_after_b();
+    logic        [1:0] codes[4];
+    string             names[4];
+    int unsigned       line;
+
+    knobs_fixed(3);
+    errors_expected = 1'b1;
+    codes           = '{AXI_RESP_SLVERR, AXI_RESP_OKAY, AXI_RESP_SLVERR, AXI_RESP_DECERR};
+    names           = '{"SLVERR", "OKAY", "SLVERR", "DECERR"};
+    line            = (GLOBAL_B >> 4) + 5000;
+    for (int round = 0; round < 8; round++) begin
+      bit    first_fails;
+      bit    same_line;
+      string what;
+      first_fails = round % 4 == 0;
+      same_line   = round % 3 == 2;
+      what        = $sformatf(
+          "round %0d: stray B %s after the first store's B%s%s%s",
+          round,
+          names[round%4],
+          first_fails ? ", first store failing" : "",
+          same_line ? ", one line" : "",
+          (round % 2) ? ", W held" : ""
+      );
+      if (first_fails) u_axi.poison_line(line, POISON_SLVERR);
+      stray_after_b(what, line, same_line ? line : line + 1, codes[round%4], round % 2 == 1,
+                    (round / 2) % 2 == 0);
+      if (first_fails) u_axi.poison_line(line, POISON_NONE);
+      line += 2;
+    end
+    write_ctrl(ctrl_value & ~32'h6);
+    errors_expected = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test selection
   // ---------------------------------------------------------------------------
   initial begin : main
@@ -3641,6 +3883,8 @@ module lsu_tb;
       "review_idle_shared_store": test_review_idle_shared_store();
       "review_throughput_latency": test_review_throughput_latency();
       "review_multi_line_rate": test_review_multi_line_rate();
+      "model_stray_r_after_r": test_model_stray_r_after_r();
+      "model_stray_b_after_b": test_model_stray_b_after_b();
       default:                tb_fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();

@@ -155,6 +155,16 @@ module mws_lsu_tb_axi
   int                  stray_b_with_aw;
   logic        [  1:0] stray_b_aw_resp;
 
+  // Strays that repeat a real R of an armed ID, or the next real B, in the
+  // cycle after it
+  logic        [  1:0] stray_r_follow  [int];
+  logic        [  1:0] stray_b_follow  [ $];
+  bit                  follow_r;
+  int                  follow_r_id;
+  logic        [  1:0] follow_r_resp;
+  bit                  follow_b;
+  logic        [  1:0] follow_b_resp;
+
   // Previous cycle, for the handshake rules
   logic                ar_waiting;
   logic                aw_waiting;
@@ -249,6 +259,10 @@ module mws_lsu_tb_axi
     stray_b_cycles.delete();
     stray_r_with_ar = 0;
     stray_b_with_aw = 0;
+    stray_r_follow.delete();
+    stray_b_follow.delete();
+    follow_r = 1'b0;
+    follow_b = 1'b0;
     foreach (id_busy[i]) begin
       id_busy[i]  = 1'b0;
       id_freed[i] = NEVER;
@@ -335,10 +349,20 @@ module mws_lsu_tb_axi
     stray_b_aw_resp = resp;
   endfunction
 
+  // The R taken next with this ID is followed by a stray R with the same ID
+  function automatic void inject_r_after_r(int id, logic [1:0] resp = AXI_RESP_OKAY);
+    stray_r_follow[id] = resp;
+  endfunction
+
+  function automatic void inject_b_after_b(logic [1:0] resp = AXI_RESP_OKAY);
+    stray_b_follow.push_back(resp);
+  endfunction
+
   function automatic bit quiet();
     return reads.size() == 0 && writes.size() == 0 && early_data.size() == 0 &&
         !r_presenting && !b_presenting && stray_r_ids.size() == 0 &&
-        stray_b_ids.size() == 0 && stray_r_with_ar == 0 && stray_b_with_aw == 0;
+        stray_b_ids.size() == 0 && stray_r_with_ar == 0 && stray_b_with_aw == 0 &&
+        stray_r_follow.size() == 0 && stray_b_follow.size() == 0 && !follow_r && !follow_b;
   endfunction
 
   // A timed stray that cannot be presented in its cycle spoils the test
@@ -587,6 +611,12 @@ module mws_lsu_tb_axi
           int unsigned line;
           found = -1;
           foreach (reads[i]) if (reads[i].id == r_index_id && found < 0) found = i;
+          if (stray_r_follow.exists(r_index_id)) begin
+            follow_r      = 1'b1;
+            follow_r_id   = r_index_id;
+            follow_r_resp = stray_r_follow[r_index_id];
+            stray_r_follow.delete(r_index_id);
+          end
           line                 = reads[found].line;
           id_busy[r_index_id]  = 1'b0;
           id_freed[r_index_id] = now;
@@ -603,6 +633,10 @@ module mws_lsu_tb_axi
         if (b_stray) begin
           stray_b_sent++;
         end else begin
+          if (stray_b_follow.size() > 0) begin
+            follow_b      = 1'b1;
+            follow_b_resp = stray_b_follow.pop_front();
+          end
           line_write_done[writes[0].line] = now;
           line_writes[writes[0].line]     = line_writes[writes[0].line] - 1;
           if (line_writes[writes[0].line] == 0) line_writes.delete(writes[0].line);
@@ -691,7 +725,16 @@ module mws_lsu_tb_axi
           (fixed_latency > 0 || ar_source.next(ar_ready_pct, stretch_max, run_max));
       if (!r_presenting) begin
         int chosen;
-        if (stray_r_with_ar > 0 && axi_arvalid === 1'b1 && !axi_arready) begin
+        if (follow_r) begin
+          follow_r     = 1'b0;
+          r_presenting = 1'b1;
+          r_stray    <= 1'b1;
+          axi_rvalid <= 1'b1;
+          axi_rid    <= AXI_ID_W'(follow_r_id);
+          axi_rdata  <= junk_line();
+          axi_rresp  <= follow_r_resp;
+          axi_rlast  <= !vary_okay || chance(80);
+        end else if (stray_r_with_ar > 0 && axi_arvalid === 1'b1 && !axi_arready) begin
           // Raised together with the ready of the AR it imitates
           stray_r_with_ar--;
           ar_ready_next = 1'b1;
@@ -734,7 +777,14 @@ module mws_lsu_tb_axi
       aw_forced = 1'b0;
       w_forced  = 1'b0;
       if (!b_presenting) begin
-        if (stray_b_with_aw > 0 && axi_awvalid === 1'b1 && !axi_awready) begin
+        if (follow_b) begin
+          follow_b     = 1'b0;
+          b_presenting = 1'b1;
+          b_stray    <= 1'b1;
+          axi_bvalid <= 1'b1;
+          axi_bid    <= '0;
+          axi_bresp  <= follow_b_resp;
+        end else if (stray_b_with_aw > 0 && axi_awvalid === 1'b1 && !axi_awready) begin
           // Raised together with the ready of the AW it imitates, and with the
           // ready of its W if that waits too
           stray_b_with_aw--;
