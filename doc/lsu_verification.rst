@@ -121,6 +121,9 @@ Test                          What it covers
 ``review_*``                  The seven tests of the as-built review cases
                               LSU-6 to LSU-14 (Malvasia-WS and Malvasia-LSU
                               Design Review, section 4).
+``model_stray_r_after_r``,    A stray R or B in the cycle after the real one,
+``model_stray_b_after_b``     the counterexamples of the protocol models
+                              (review cases LSU-15 and LSU-16).
 ``unit:lsu_bank_sched``       Bank scheduler unit testbench: directed and random
                               parts against its own pass model, with a reset in
                               a 16-pass part.
@@ -158,8 +161,8 @@ fixed-latency AXI and ready high, and fails when a figure misses its target.
 7. Results
 ==========
 
-The figures below were measured by ``make test BLOCK=lsu``, seed 1. All 68
-runs of the list pass, 65 top-level runs and 3 of the unit testbench. The following table
+The figures below were measured by ``make test BLOCK=lsu``, seed 1. All 72
+runs of the list pass, 69 top-level runs and 3 of the unit testbench. The following table
 gives the figures of section 5.6 of the specification.
 
 =============================================  ===========  ==========
