@@ -587,8 +587,10 @@ The block as built was then reviewed by a second reviewer who had no part in
 the design and who read the requirements, the plan, its review and the
 Malvasia-LSU Interface Specification, but no RTL or testbench. That review
 added LSU-6 to LSU-14. Every fix is part of the Malvasia-LSU Interface
-Specification. The protocol models of section 4.4 were written and run before
-the line tracker and the load assembly were built. The last column names the
+Specification. Of the protocol models of section 4.4, the message model was
+written and run before the line tracker and the load assembly were built, and
+the cycle model was finished while they were being written. Its results
+changed no rule of the RTL. The last column names the
 tests that cover each case, all of them in the suite that ``make test`` runs.
 
 4.2 Findings
@@ -796,8 +798,9 @@ the test that covers it, or says that it was checked by reading only.
 -------------------
 
 The Murphi models of the ordering protocol (Malvasia-LSU Interface
-Specification, section 11) were written and run before the line tracker and
-the load assembly. The following table lists the counterexamples that they
+Specification, section 11) were written alongside the line tracker and the
+load assembly, the message model first. The following table lists the
+counterexamples that they
 gave on the way, each with the rule that closes it and its test.
 
 .. list-table::

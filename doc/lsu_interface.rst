@@ -704,8 +704,11 @@ k    Name                  Counts
 11. Protocol Models
 ===================
 
-The ordering of loads and stores over AXI was model-checked in Murphi before
-the line tracker and the load assembly were built. ``make model`` runs both
+The ordering of loads and stores over AXI was model-checked in Murphi. The
+message model passed before the line tracker and the load assembly were
+built, and the cycle model was finished while they were being built, with
+only the stalls and bypasses that this specification states. ``make model``
+runs both
 models and a planted copy of each for the faults below, and passes only if
 the models end with no error and no deadlock after a full search and every
 planted copy gives a counterexample. It is not part of CI, because it needs

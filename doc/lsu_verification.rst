@@ -145,10 +145,13 @@ itself in a reset cycle and in the first edge after one, because
 5. Protocol Models
 ==================
 
-The ordering protocol was model-checked before the line tracker and the load
-assembly were written (``make model``, outside CI, with rumur). Section 4.4
-of the Malvasia-WS and Malvasia-LSU Design Review gives the models, their
-sizes, what they check and what they leave out.
+The ordering protocol was model-checked in two Murphi models (``make model``,
+outside CI, with rumur). The message model passed before the line tracker and
+the load assembly were written, and the cycle model was finished while they
+were being written. Section 11 of the Malvasia-LSU Interface Specification
+gives the models, their sizes, what they check and what they leave out, and
+section 4.4 of the Malvasia-WS and Malvasia-LSU Design Review their
+counterexamples.
 
 6. Performance Measurement
 ==========================

@@ -276,3 +276,25 @@ ready high.
 With ten shared and ten global loads completing together
 (`latency_contention`) the worst take-to-response of a shared load was 15
 cycles and the worst last-R-to-response 12 cycles.
+
+The following table summarizes the other checks of the LSU.
+
+| Check (target)                         | Result |
+|----------------------------------------|--------|
+| Lint and elaboration (`make lint BLOCK=lsu`, `make elab BLOCK=lsu`) | Clean with Verilator `-Wall`, slang and the elaboration checks |
+| Tests (`make test BLOCK=lsu`)          | All 72 runs pass: 69 top-level runs of 33 tests and the bank scheduler unit testbench, with every bound checker on |
+| Protocol models (`make model`)         | The message model (132,832 states) and the cycle model (1,534,708 states) pass with no error or deadlock, and 8 planted copies each give a counterexample |
+| Mutants (`make mutants BLOCK=lsu`)     | Of 30 rows (15 in control logic, 15 in data), 27 killed. m022 and m023 are proved equivalent (`make mutants-prove BLOCK=lsu`). The rows of the six units whose rows are all killed run in CI |
+
+### Not run
+
+Line and branch coverage of the LSU, its formal proofs, its synthesis,
+layout, equivalence and netlist simulation, and the joint test with
+Malvasia-WS (the core's ALU-busy condition with the LSU and an AXI memory in
+place of its LSU model) have not been run. The LSU's timing at 3.0 ns is
+therefore not known.
+
+### Known issues
+
+- The mutant rows of the request stage and of the registers do not yet run in CI, because m018 (the default of the counter word, seen only for a counter index that the decode never selects) is not answered yet.
+- No LSU test fails, and no target of the LSU specification is missed.
