@@ -118,10 +118,18 @@ ifneq ($(LSU_MUTANTS_ON),)
 endif
 
 # Equivalence proofs of the surviving mutants listed in dv/mutants/equivalence.txt
-# (about ten minutes each, not run in CI)
+# and, for Malvasia-LSU, in dv/mutants/lsu_equivalence.txt (up to about ten
+# minutes each, not run in CI). IDS refers to the block that BLOCK names, as
+# for mutants.
 mutants-prove:
+ifneq ($(WS_ON),)
 	python3 dv/mutants/prove_equivalent.py --build $(BUILD)/equivalence --jobs $(MUTANTS_JOBS) \
 	  $(IDS)
+endif
+ifneq ($(LSU_MUTANTS_ON),)
+	python3 dv/mutants/prove_equivalent.py --block lsu --build $(BUILD)/equivalence \
+	  --jobs $(MUTANTS_JOBS) $(IDS)
+endif
 
 # BLOCK=lsu draws into the table of Malvasia-LSU, and MUTANT_UNITS limits the
 # draw to some units

@@ -10,12 +10,20 @@ import shutil
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from draw import BLOCKS  # noqa: E402
 from run import apply, read_table  # noqa: E402
 from testbench import read_rows, run  # noqa: E402
 
+# Proof list of each block and the prefix of its work folders and extra
+# sections. The LSU table reuses the ids of Malvasia-WS, so its names carry
+# the prefix to keep them apart.
+PROOFS = {"ws": ("dv/mutants/equivalence.txt", ""),
+          "lsu": ("dv/mutants/lsu_equivalence.txt", "lsu_")}
+
 
 # Extra eqy sections of a mutant ([match *], [partition *], or a [strategy sby]
-# that replaces the default one) are kept in proofs/<id>.eqy beside this script.
+# that replaces the default one) are kept in proofs/<id>.eqy beside this script,
+# and in proofs/lsu_<id>.eqy for a row of the LSU table.
 def prove(row, proof, extra, work, depth, timeout, jobs):
     """Gold builds the files as they are, gate with the mutant's line changed."""
     top, params, files = proof
@@ -52,9 +60,14 @@ def prove(row, proof, extra, work, depth, timeout, jobs):
 
 
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
-    parser.add_argument("--proofs", default="dv/mutants/equivalence.txt")
+    parser = argparse.ArgumentParser(
+        description="Prove surviving mutants equivalent with eqy. The block gives the default "
+        "table and proof list: dv/mutants/mutants.tsv and equivalence.txt for ws, "
+        "dv/mutants/lsu_mutants.tsv and lsu_equivalence.txt for lsu.")
+    parser.add_argument("--block", choices=sorted(PROOFS), default="ws",
+                        help="ws (Malvasia-WS) or lsu (Malvasia-LSU)")
+    parser.add_argument("--table", help="default: the table of the block")
+    parser.add_argument("--proofs", help="default: the proof list of the block")
     parser.add_argument("--extra", default="dv/mutants/proofs")
     parser.add_argument("--build", default="build/equivalence")
     parser.add_argument("--depth", type=int, default=4)
@@ -65,6 +78,10 @@ def main():
 
     if shutil.which("eqy") is None:
         sys.exit("missing eqy")
+    args.table = args.table or BLOCKS[args.block].table
+    args.proofs = args.proofs or PROOFS[args.block][0]
+    prefix = PROOFS[args.block][1]
+    args.ids = [mutant for field in args.ids for mutant in field.split(",") if mutant]
     table = {row["id"]: row for row in read_table(args.table)}
     proofs = {}
     for number, (mutant, top, *rest) in read_rows(
@@ -79,11 +96,11 @@ def main():
     for mutant in args.ids or sorted(proofs):
         if mutant not in proofs or mutant not in table:
             sys.exit(f"{mutant}: no proof line or no table row")
-        extra_path = os.path.join(args.extra, f"{mutant}.eqy")
+        extra_path = os.path.join(args.extra, f"{prefix}{mutant}.eqy")
         extra = open(extra_path, encoding="utf-8").read() if os.path.exists(extra_path) else ""
         proved = True
         for index, proof in enumerate(proofs[mutant]):
-            name = mutant if len(proofs[mutant]) == 1 else f"{mutant}_{index + 1}"
+            name = prefix + (mutant if len(proofs[mutant]) == 1 else f"{mutant}_{index + 1}")
             result, elapsed, last = prove(table[mutant], proof, extra,
                                  os.path.abspath(os.path.join(args.build, name)),
                                  args.depth, args.timeout, args.jobs)
