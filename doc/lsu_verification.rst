@@ -197,8 +197,14 @@ and 15 in data, and committed before any run. They are deliberate test
 faults, each applied to a scratch copy. ``make mutants BLOCK=lsu`` killed 27.
 m018 (the default of the counter word, seen only for a counter index that the
 decode never selects), m022 and m023 (the default of the lane-pair matrices
-above their diagonal, which no consumer reads) survived, and section 7.2 of
-this plan gives how each is answered.
+above their diagonal, which no consumer reads) survived. ``make mutants-prove
+BLOCK=lsu`` proves all three equivalent with eqy: m018 at the register unit
+with its buses as plain ports (``proofs/lsu_m018.eqy``, by PDR, 33 s), and
+m022 and m023 at the request stage with the matrix bits that no consumer
+reads tied low (``proofs/mws_lsu_request_masked.sv``, 141 s and 260 s). The
+same proofs pass on an unmutated copy and fail on copies with a planted
+change in a bit that is read, which were run once outside the repository. No
+row is waived, and the rows of every unit run in CI.
 
 8. Not Run
 ==========

@@ -284,7 +284,7 @@ The following table summarizes the other checks of the LSU.
 | Lint and elaboration (`make lint BLOCK=lsu`, `make elab BLOCK=lsu`) | Clean with Verilator `-Wall`, slang and the elaboration checks |
 | Tests (`make test BLOCK=lsu`)          | All 72 runs pass: 69 top-level runs of 33 tests and the bank scheduler unit testbench, with every bound checker on |
 | Protocol models (`make model`)         | The message model (132,832 states) and the cycle model (1,534,708 states) pass with no error or deadlock, and 8 planted copies each give a counterexample |
-| Mutants (`make mutants BLOCK=lsu`)     | Of 30 rows (15 in control logic, 15 in data), 27 killed. m022 and m023 are proved equivalent (`make mutants-prove BLOCK=lsu`). The rows of the six units whose rows are all killed run in CI |
+| Mutants (`make mutants BLOCK=lsu`)     | Of 30 rows (15 in control logic, 15 in data), 27 killed and three (m018, m022, m023) proved equivalent by `make mutants-prove BLOCK=lsu`, with none waived. The rows of every unit run in CI |
 
 ### Not run
 
@@ -296,5 +296,4 @@ therefore not known.
 
 ### Known issues
 
-- The mutant rows of the request stage and of the registers do not yet run in CI, because m018 (the default of the counter word, seen only for a counter index that the decode never selects) is not answered yet.
-- No LSU test fails, and no target of the LSU specification is missed.
+- No LSU test fails, and no target of the LSU specification is missed in simulation. Its timing at 3.0 ns has not been measured (see Not run).
