@@ -128,9 +128,13 @@ The CI command `.ci/run` runs `lint`, `elab`, `test`, `formal`, `coverage` and
 `make test ONLY='regex' VARIANT=a` runs the tests whose names match, in one
 variant, and `TEST_JOBS=2` limits the parallel runs. The targets from `synth`
 on take `VARIANT=a` or `VARIANT=b`, and `pnr` needs the netlist that
-`make synth` wrote for the same variant. On the release tree, in a clean clone
-with an empty home folder, `.ci/run` passed in 25 minutes on 8 cores that it
-shared with layout runs.
+`make synth` wrote for the same variant. On the release tree of Malvasia-WS,
+in a clean clone with an empty home folder, `.ci/run` passed in 25 minutes on
+8 cores that it shared with layout runs. With Malvasia-LSU added it passed in
+36 minutes on 8 cores shared with other runs, when the mutant rows of six of
+the eight LSU units were enabled. With all eight enabled, lint, elaboration
+and the tests passed again in a clean clone, and `make mutants BLOCK=lsu`
+passed on its own.
 
 ## Measured results
 
