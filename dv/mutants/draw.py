@@ -86,13 +86,17 @@ csr          write_err|log_|err_count|irq=write_error  stray|proto=stray_respons
 # Sources, units and test rules of each block. A block with a variant of its
 # own (variant) has a test list without variants. The draw labels of a block
 # start with its label, so that its draws do not repeat those of another block
-# from the same seed. Files under glue hold no unit.
+# from the same seed. Files under glue hold no unit. The waivers and the proof
+# list serve run.py and prove_equivalent.py, and the proof prefix keeps the
+# LSU's proof names apart from the Malvasia-WS ids that its table reuses.
 Block = collections.namedtuple(
-    "Block", "name table tests variant sources prefix glue units rules label header")
+    "Block", "name table tests variant sources prefix glue units rules label header "
+    "waivers proofs proof_prefix")
 BLOCKS = {
     "ws": Block("ws", "dv/mutants/mutants.tsv", "dv/tb/tests.txt", None,
                 ("rtl/core/*.sv", "rtl/ram/mws_rf*.sv"), "mws_", {"mws_core"}, WS_UNITS,
-                WS_TESTS, "", "# Mutant rows drawn with shuf from dv/mutants/seed, {version}.\n"),
+                WS_TESTS, "", "# Mutant rows drawn with shuf from dv/mutants/seed, {version}.\n",
+                "dv/mutants/waivers.txt", "dv/mutants/equivalence.txt", ""),
     "lsu": Block("lsu", "dv/mutants/lsu_mutants.tsv", "dv/lsu/tb/tests.txt", "lsu",
                  ("rtl/lsu/core/*.sv", "rtl/lsu/ram/mws_lsu_*.sv"), "mws_lsu_", set(),
                  LSU_UNITS, LSU_TESTS, "lsu/",
@@ -100,7 +104,8 @@ BLOCKS = {
                  "# fault that is applied to a scratch copy of the RTL, never to the repository,\n"
                  "# and run against the test named in the row. The lines were drawn by\n"
                  "# draw.py --block lsu with shuf from the seed file dv/mutants/seed (draw labels\n"
-                 "# under lsu/), {version}.\n")}
+                 "# under lsu/), {version}.\n",
+                 "dv/mutants/lsu_waivers.txt", "dv/mutants/lsu_equivalence.txt", "lsu_")}
 
 
 # -----------------------------------------------------------------------------

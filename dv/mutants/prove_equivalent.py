@@ -14,12 +14,6 @@ from draw import BLOCKS  # noqa: E402
 from run import apply, read_table  # noqa: E402
 from testbench import read_rows, run  # noqa: E402
 
-# Proof list of each block and the prefix of its work folders and extra
-# sections. The LSU table reuses the ids of Malvasia-WS, so its names carry
-# the prefix to keep them apart.
-PROOFS = {"ws": ("dv/mutants/equivalence.txt", ""),
-          "lsu": ("dv/mutants/lsu_equivalence.txt", "lsu_")}
-
 
 # Extra eqy sections of a mutant ([match *], [partition *], or a [strategy sby]
 # that replaces the default one) are kept in proofs/<id>.eqy beside this script,
@@ -64,7 +58,7 @@ def main():
         description="Prove surviving mutants equivalent with eqy. The block gives the default "
         "table and proof list: dv/mutants/mutants.tsv and equivalence.txt for ws, "
         "dv/mutants/lsu_mutants.tsv and lsu_equivalence.txt for lsu.")
-    parser.add_argument("--block", choices=sorted(PROOFS), default="ws",
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="ws",
                         help="ws (Malvasia-WS) or lsu (Malvasia-LSU)")
     parser.add_argument("--table", help="default: the table of the block")
     parser.add_argument("--proofs", help="default: the proof list of the block")
@@ -78,9 +72,10 @@ def main():
 
     if shutil.which("eqy") is None:
         sys.exit("missing eqy")
-    args.table = args.table or BLOCKS[args.block].table
-    args.proofs = args.proofs or PROOFS[args.block][0]
-    prefix = PROOFS[args.block][1]
+    block = BLOCKS[args.block]
+    args.table = args.table or block.table
+    args.proofs = args.proofs or block.proofs
+    prefix = block.proof_prefix
     args.ids = [mutant for field in args.ids for mutant in field.split(",") if mutant]
     table = {row["id"]: row for row in read_table(args.table)}
     proofs = {}

@@ -19,7 +19,6 @@ from testbench import read_list, read_rows, simulate, templates, top_results  # 
 from testbench import unit_bench, unit_summary, VARIANT_INDEX  # noqa: E402
 
 MAX_WAIVED = 2
-WAIVERS = {"ws": "dv/mutants/waivers.txt", "lsu": "dv/mutants/lsu_waivers.txt"}
 LEAVING = ("no-build", "line-gone")
 NO_VERDICT = ("timeout", "error", "baseline-fail", "line-moved")
 
@@ -176,7 +175,7 @@ def main():
     # Selection
     block = BLOCKS[args.block]
     args.table = args.table or block.table
-    args.waivers = args.waivers or WAIVERS[block.name]
+    args.waivers = args.waivers or block.waivers
     root = os.getcwd()
     if not os.path.exists(args.table):
         sys.exit(f"{args.table} does not exist")
