@@ -18,6 +18,14 @@ SIM_CMD = $(SIMULATOR) sim -f rtl/mws_macro_model.f -f rtl/mws_rtl.f rtl/top/mws
 # Random start state for the reset tests
 SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module mws_core
 
+# Joint build: the core testbench with Malvasia-LSU, its checkers and an AXI
+# memory in place of the LSU model
+JOINT_SIM_CMD = $(SIMULATOR) sim -f rtl/mws_macro_model.f -f rtl/mws_rtl.f rtl/top/mws_top_a.sv \
+                rtl/top/mws_top_b.sv -f rtl/mws_checkers.f -f rtl/mws_lsu_macro_model.f -f rtl/mws_lsu.f \
+                -f rtl/mws_lsu_checkers.f -f dv/tb/tb.f -f dv/tb/joint.f $(MODEL_SOURCES) \
+                --top tb --timescale 1ns/1ps -G VARIANT={variant_index} -G LSU_JOINT=1 --seed {seed} \
+                +test={test} +seed={seed} +cases=dv/tests/cases {plusargs}
+
 # Malvasia-LSU: compile and run one top-level test, with {test} {seed} filled in
 LSU_SIM_CMD = $(SIMULATOR) sim -f rtl/mws_lsu_macro_model.f -f rtl/mws_lsu.f -f rtl/mws_lsu_checkers.f \
               -f dv/lsu/tb/tb.f $(LSU_MODEL_SOURCES) --top lsu_tb --timescale 1ns/1ps --seed {seed} \
