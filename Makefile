@@ -64,7 +64,7 @@ elab-lsu: check-tools
 # -----------------------------------------------------------------------------
 test: check-tools $(if $(WS_ON),model-selftest) $(if $(LSU_ON),model-selftest-lsu)
 	MWS_SIM_CMD='$(SIM_CMD)' MWS_SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' \
-	  MWS_UNIT_SIM_CMD='$(UNIT_SIM_CMD)' \
+	  MWS_UNIT_SIM_CMD='$(UNIT_SIM_CMD)' MWS_JOINT_SIM_CMD='$(JOINT_SIM_CMD)' \
 	  MWS_LSU_SIM_CMD='$(LSU_SIM_CMD)' MWS_LSU_SIM_RANDOM_INIT='$(LSU_SIM_RANDOM_INIT)' \
 	  python3 dv/run_tests.py --build $(BUILD)/test --block $(BLOCK) $(if $(ONLY),--only '$(ONLY)') \
 	  $(if $(VARIANT),--variant $(VARIANT)) $(if $(TEST_JOBS),--jobs $(TEST_JOBS))

@@ -206,10 +206,28 @@ same proofs pass on an unmutated copy and fail on copies with a planted
 change in a bit that is read, which were run once outside the repository. No
 row is waived, and the rows of every unit run in CI.
 
-8. Not Run
+8. Joint Test with Malvasia-WS
+==============================
+
+The top-level testbench of Malvasia-WS runs ``mws_lsu_top`` with its bound
+checkers in place of its LSU model, in both variants, against an AXI
+subordinate over the core model's memory (Malvasia-WS Verification Plan,
+section 10). The testbench sets ``SMEM_BASE`` and ``CTRL`` after every reset,
+fills the window through the request port before the core runs, and requires
+``irq`` to stay low. Each AR, AW and W is checked against the lines of the
+takes, in the order of their lowest lane. A read fails on AXI when a lane of
+its own load names a poisoned word of its line, so load errors match the
+core's model lane for lane.
+
+``joint_loads`` measured 300 cycles from request transfer to response transfer
+for every global load with an AXI latency of 294 cycles, which settles review
+case LSU-2. The joint runs need the don't-care request and response bits
+driven as zero, because the request, bank scheduler and core load tag checkers
+fail on unknown bits that the specifications allow.
+
+9. Not Run
 ==========
 
 The following checks of the requirements have not been run on Malvasia-LSU
 yet: line and branch coverage and the cover points of the meetings, formal
-proofs, synthesis, layout, equivalence of a netlist and netlist simulation,
-and the joint test with Malvasia-WS.
+proofs, synthesis, layout, equivalence of a netlist and netlist simulation.

@@ -1285,3 +1285,151 @@ Proof task             Fault                                             Outcome
 ``fq`` prove           A pop of an empty queue moves the read pointer.   Fails at step 2, count and
                                                                          ``head_valid`` differ.
 =====================  ================================================  ==============================
+
+10. Joint Test with Malvasia-LSU
+================================
+
+The testbench has a joint build, selected by its parameter ``LSU_JOINT``, in
+which ``mws_lsu_top`` with its bound checkers and an AXI subordinate stand in
+place of the LSU model, in both variants. The core's reference model and every
+check of sections 2 and 5 are the same as in the normal build. The joint tests
+are listed in ``dv/tb/joint_tests.txt``, in the format of the core's list, and
+``make test`` runs them with the core's tests (``make test ONLY='^joint_'``
+alone).
+
+The following table lists the components of the joint build.
+
+===========================  ====================================================
+Component                    Role
+===========================  ====================================================
+``mws_tb_lsu_joint``         Instance of the LSU, its APB requester, the set-up
+                             after each reset, the request gate, the expected
+                             AXI lines of each take and the latency figures.
+``mws_tb_lsu_joint_axi``     AXI subordinate over the memory of the LSU model.
+                             Performs each access at a random cycle between
+                             its address and its response, or at the address
+                             with a fixed latency, and answers R out of order.
+                             Checks AR and AW lines and W data against the
+                             lines expected from the takes.
+===========================  ====================================================
+
+10.1 Set-Up and Memory
+----------------------
+
+After every reset the testbench reads the LSU's ``ID``, writes ``SMEM_BASE``
+and ``CTRL`` (``SMEM_EN`` and both interrupt enables) and reads them back.
+Requests of the core are held off until then. ``irq`` must stay low for the
+whole run, so a failing write or a dropped R or B fails the test.
+
+Global lanes reach the memory of the LSU model in the C model through the same
+DPI calls as the LSU model, so the core's load checks hold unchanged. The LSU
+performs requests in take order and the subordinate performs each access
+between its address and its response, so a load sees every store taken before
+it, as the model does.
+
+Shared lanes are served by the LSU's own shared memory, which is undefined at
+power-up. After the set-up the testbench fills the whole window through the
+request port with 512 full-mask stores of the model memory's words, before the
+first request of the core is let through. ``joint_barrier`` leaves the window
+unfilled instead, and its program stores every shared word before loading it.
+
+The AXI subordinate checks that each AR names the next global load line taken
+and each AW and W the next global store line, with its strobes and the data of
+the highest lane of each word. Lines are listed in the order of their lowest
+lane, which is the order the LSU sends them.
+
+10.2 Load Errors
+----------------
+
+A load error is per lane in the model and per line on AXI. At each take the
+testbench marks a global line as failing when a lane of that load names a
+poisoned word of it, and the subordinate answers the read of that line with
+SLVERR or DECERR. A load therefore fails exactly when the model says it does,
+and two loads of one line can get different answers. A shared lane cannot
+fail, so a load of a poisoned word inside the window fails the test. With the
+window set to ``auto`` the testbench places it on a group whose words hold no
+poisoned word.
+
+10.3 Run Options
+----------------
+
+Options of a joint list entry that start with ``+`` are passed to the run. The
+following table lists them.
+
+=======================  ==================================================
+Option                   Meaning
+=======================  ==================================================
+``+program=NAME``        Program to run, when it is not the test name.
+``+smem=off|auto|ADDR``  Window off, on a random group of a random
+                         program (word address 0x10000 + 0x4000 times the
+                         group), or at a word address in hex aligned to
+                         8192 words.
+``+smem_preload=0``      Leaves the window unfilled.
+``+axi_latency=N``       Fixed AXI latency in cycles, from AR to R and from
+                         the later of AW and W to B, with every AXI ready
+                         high.
+``+axi_ready_pct=N``     Probability of each AXI ready with a random
+                         latency, 80 % by default.
+``+raw_payload``         Passes don't-care payload bits unchanged.
+=======================  ==================================================
+
+Without ``+axi_latency`` the LSU latency knobs of section 3 set the AXI
+latency, less the 6 cycles of the LSU itself (the AR 4 cycles after the take
+and the response 2 cycles after the R), and at least 1. The request knobs put
+their backpressure on a gate in front of the LSU. A request that the LSU has
+seen keeps the gate open until its take, because valid must not fall.
+
+The core sends unknown values in lanes outside the mask and in the data of a
+load, and the LSU returns unknown values outside the load's mask and in its
+response payload while valid is low. Both specifications allow this, but the
+bound checkers of both blocks compare whole vectors and fail on it. The
+testbench therefore passes every don't-care bit as zero, and ``+raw_payload``
+shows the failures.
+
+10.4 Tests
+----------
+
+The following table lists the joint tests.
+
+=======================  =======  =====  ============================================
+Test                     Var.     Seeds  Covers
+=======================  =======  =====  ============================================
+``joint_loads``          A, B     1, 2   ``random_loads`` with the window off its
+                                         data and an AXI latency of 294 cycles.
+                                         ALU busy at least 85 %.
+``joint_random_mix``     B        1      ``random_mix``, window on one group.
+``joint_random_faults``  A        1      ``random_faults``, window on a group free
+                                         of poisoned words, errors from AXI.
+``joint_barrier``        A, B     1      Warps store to shared, global and mixed
+                                         words and to a 16-way bank conflict, meet
+                                         at a barrier and load the words of a
+                                         partner warp, twice.
+``joint_load_errors``    A, B     1      A poisoned word in a global line read by
+                                         loads with and without its lane, and
+                                         beside the shared part of mixed loads.
+=======================  =======  =====  ============================================
+
+10.5 Results
+------------
+
+The following table gives the ALU-busy figures of ``joint_loads``, measured by
+``make test ONLY='^joint_loads$'``. The port latency is counted from the
+request transfer to the response transfer at the LSU port, and the AXI
+latency from AR transfer to R transfer.
+
+=========  =====  ===============  ==============  ===============
+Variant    Seeds  ALU busy         Port latency    AXI latency
+=========  =====  ===============  ==============  ===============
+A          1, 2   91.5 %, 91.0 %   300 cycles      294 cycles
+B          1, 2   85.6 %, 85.4 %   300 cycles      294 cycles
+=========  =====  ===============  ==============  ===============
+
+Every one of the 960 loads of each run took exactly 300 cycles, and the LSU
+never refused a request, so the figures equal those of ``random_loads`` with
+the LSU model. At most 32 reads were outstanding on AXI, half of the read
+table, so the load tags stay the only limit. A fill of the window at the start of the run costs about 520 cycles with
+every warp waiting on its first load, which took variant B below the target,
+so ``joint_loads`` leaves the window unfilled.
+
+The ten runs of the list take about 3 min 30 s of ``make test ONLY='^joint_'``
+on 2 jobs, each run 13 to 62 s.

@@ -17,6 +17,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", default="dv/tb/tests.txt")
     parser.add_argument("--lsu-list", default="dv/lsu/tb/tests.txt")
+    parser.add_argument("--joint-list", default="dv/tb/joint_tests.txt")
     parser.add_argument("--block", choices=("ws", "lsu", "all"), default="all")
     parser.add_argument("--units", default="dv/unit/tests.txt")
     parser.add_argument("--known", default="dv/known_issues.txt")
@@ -30,6 +31,8 @@ def main():
     entries = read_list(args.units, "unit:")
     if args.block != "lsu":
         entries += read_list(args.list)
+        entries += [(test, variant, seed, flags + ["joint"])
+                    for test, variant, seed, flags in read_list(args.joint_list)]
     if args.block != "ws":
         entries += read_list(args.lsu_list, block="lsu")
     entries = [e for e in entries if re.search(args.only, e[0])

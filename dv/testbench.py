@@ -80,13 +80,14 @@ def unit_bench(name, root="."):
 def templates(entries):
     """Simulator command templates of the make include, for these runs."""
     names = {"MWS_UNIT_SIM_CMD" if e[0].startswith("unit:") else
-             "MWS_LSU_SIM_CMD" if e[1] == "lsu" else "MWS_SIM_CMD" for e in entries}
+             "MWS_LSU_SIM_CMD" if e[1] == "lsu" else
+             "MWS_JOINT_SIM_CMD" if "joint" in e[3] else "MWS_SIM_CMD" for e in entries}
     for name in sorted(names):
         if not os.environ.get(name):
             sys.exit(f"{name} is not set: run this through make")
     return {name: os.environ.get(name, "") for name in
             ("MWS_SIM_CMD", "MWS_UNIT_SIM_CMD", "MWS_SIM_RANDOM_INIT", "MWS_LSU_SIM_CMD",
-             "MWS_LSU_SIM_RANDOM_INIT")}
+             "MWS_LSU_SIM_RANDOM_INIT", "MWS_JOINT_SIM_CMD")}
 
 
 def command(entry, commands, root="."):
@@ -96,12 +97,14 @@ def command(entry, commands, root="."):
         text = commands["MWS_UNIT_SIM_CMD"].replace("{files}", files).replace("{top}", top)
         return text.replace("{seed}", seed).replace("{params}", " ".join(flags))
     lsu = variant == "lsu"
-    text = commands["MWS_LSU_SIM_CMD" if lsu else "MWS_SIM_CMD"]
+    text = commands["MWS_LSU_SIM_CMD" if lsu else
+                    "MWS_JOINT_SIM_CMD" if "joint" in flags else "MWS_SIM_CMD"]
     if "random_state" in flags:
         text += " " + commands["MWS_LSU_SIM_RANDOM_INIT" if lsu else "MWS_SIM_RANDOM_INIT"]
+    plusargs = " ".join(flag for flag in flags if flag.startswith("+"))
     return (text.replace("{variant_index}", VARIANT_INDEX[variant])
             .replace("{variant}", variant).replace("{test}", test)
-            .replace("{seed}", seed).replace("{plusargs}", ""))
+            .replace("{seed}", seed).replace("{plusargs}", plusargs))
 
 
 # -----------------------------------------------------------------------------

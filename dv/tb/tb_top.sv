@@ -8,7 +8,8 @@ module tb
   import mws_tb_pkg::*;
   import mws_dpi_pkg::*;
 #(
-    parameter int VARIANT = 0
+    parameter int VARIANT   = 0,
+    parameter int LSU_JOINT = 0
 );
 
   timeunit 1ns / 1ps;
@@ -386,31 +387,62 @@ module tb
       .sfu_rsp_data (sfu_rsp_data)
   );
 
-  mws_tb_lsu u_lsu (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .seed         (seed),
-      .ready_pct    (lsu_ready_pct),
-      .latency_min  (lsu_latency_min),
-      .latency_max  (lsu_latency_max),
-      .stall_start  (lsu_stall_start),
-      .stall_cycles (lsu_stall_cycles),
-      .stretch_max  (lsu_stretch_max),
-      .run_max      (lsu_run_max),
-      .lsu_req_valid(lsu_req_valid),
-      .lsu_req_ready(lsu_req_ready),
-      .lsu_req_store(lsu_req_store),
-      .lsu_req_tag  (lsu_req_tag),
-      .lsu_req_mask (lsu_req_mask),
-      .lsu_req_imm  (lsu_req_imm),
-      .lsu_req_addr (lsu_req_addr),
-      .lsu_req_data (lsu_req_data),
-      .lsu_rsp_valid(lsu_rsp_valid),
-      .lsu_rsp_ready(lsu_rsp_ready),
-      .lsu_rsp_tag  (lsu_rsp_tag),
-      .lsu_rsp_data (lsu_rsp_data),
-      .lsu_rsp_error(lsu_rsp_error)
-  );
+  // The joint build puts Malvasia-LSU and an AXI memory in place of the model.
+  if (LSU_JOINT != 0) begin : g_lsu
+    mws_tb_lsu_joint u_lsu (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .seed         (seed),
+        .ready_pct    (lsu_ready_pct),
+        .latency_min  (lsu_latency_min),
+        .latency_max  (lsu_latency_max),
+        .stall_start  (lsu_stall_start),
+        .stall_cycles (lsu_stall_cycles),
+        .stretch_max  (lsu_stretch_max),
+        .run_max      (lsu_run_max),
+        .lsu_req_valid(lsu_req_valid),
+        .lsu_req_ready(lsu_req_ready),
+        .lsu_req_store(lsu_req_store),
+        .lsu_req_tag  (lsu_req_tag),
+        .lsu_req_warp (lsu_req_warp),
+        .lsu_req_pc   (lsu_req_pc),
+        .lsu_req_mask (lsu_req_mask),
+        .lsu_req_imm  (lsu_req_imm),
+        .lsu_req_addr (lsu_req_addr),
+        .lsu_req_data (lsu_req_data),
+        .lsu_rsp_valid(lsu_rsp_valid),
+        .lsu_rsp_ready(lsu_rsp_ready),
+        .lsu_rsp_tag  (lsu_rsp_tag),
+        .lsu_rsp_data (lsu_rsp_data),
+        .lsu_rsp_error(lsu_rsp_error)
+    );
+  end else begin : g_lsu
+    mws_tb_lsu u_lsu (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .seed         (seed),
+        .ready_pct    (lsu_ready_pct),
+        .latency_min  (lsu_latency_min),
+        .latency_max  (lsu_latency_max),
+        .stall_start  (lsu_stall_start),
+        .stall_cycles (lsu_stall_cycles),
+        .stretch_max  (lsu_stretch_max),
+        .run_max      (lsu_run_max),
+        .lsu_req_valid(lsu_req_valid),
+        .lsu_req_ready(lsu_req_ready),
+        .lsu_req_store(lsu_req_store),
+        .lsu_req_tag  (lsu_req_tag),
+        .lsu_req_mask (lsu_req_mask),
+        .lsu_req_imm  (lsu_req_imm),
+        .lsu_req_addr (lsu_req_addr),
+        .lsu_req_data (lsu_req_data),
+        .lsu_rsp_valid(lsu_rsp_valid),
+        .lsu_rsp_ready(lsu_rsp_ready),
+        .lsu_rsp_tag  (lsu_rsp_tag),
+        .lsu_rsp_data (lsu_rsp_data),
+        .lsu_rsp_error(lsu_rsp_error)
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // Holds of directed tests
