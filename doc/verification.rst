@@ -1397,7 +1397,8 @@ Test                     Var.     Seeds  Covers
 ``joint_loads``          A, B     1, 2   ``random_loads`` with the window off its
                                          data and an AXI latency of 294 cycles.
                                          ALU busy at least 85 %.
-``joint_random_mix``     B        1      ``random_mix``, window on one group.
+``joint_random_mix``     A, B     1      ``random_mix``, window on one group
+                                         (A is a known issue, section 10.5).
 ``joint_random_faults``  A        1      ``random_faults``, window on a group free
                                          of poisoned words, errors from AXI.
 ``joint_barrier``        A, B     1      Warps store to shared, global and mixed
@@ -1431,5 +1432,11 @@ table, so the load tags stay the only limit. A fill of the window at the start o
 every warp waiting on its first load, which took variant B below the target,
 so ``joint_loads`` leaves the window unfilled.
 
-The ten runs of the list take about 3 min 30 s of ``make test ONLY='^joint_'``
+``joint_random_mix`` fails in variant A, seed 1, on the pool check: at cycle
+17438 aged candidates (warp 10 after 95 cycles as a candidate) are passed by a
+barrier-release candidate and by later promotions, against the promotion order
+of the Malvasia-WS Interface Specification, section 9.1. The data checks pass.
+It is listed in ``dv/known_issues.txt``.
+
+The eleven runs of the list take about 3 min 30 s of ``make test ONLY='^joint_'``
 on 2 jobs, each run 13 to 62 s.
