@@ -73,14 +73,15 @@ test: check-tools $(if $(WS_ON),model-selftest) $(if $(LSU_ON),model-selftest-ls
 # Coverage: Verilator line, branch and cover point figures
 # -----------------------------------------------------------------------------
 # The report is printed even when a run failed, and the target then fails.
+# BLOCK=ws or BLOCK=lsu measures one block, and both are measured without it.
 COVERAGE_JOBS ?= $(shell nproc)
 
 coverage:
 	python3 dv/coverage/coverage_run.py --build $(BUILD)/coverage --jobs $(COVERAGE_JOBS) \
-	  --model $(MODEL_SOURCES) \
+	  --block $(BLOCK) --model $(MODEL_SOURCES) --lsu-model $(LSU_MODEL_SOURCES) \
 	  $(if $(ONLY),--only '$(ONLY)'); \
 	status=$$?; \
-	python3 dv/coverage/coverage_report.py --build $(BUILD)/coverage && exit $$status
+	python3 dv/coverage/coverage_report.py --build $(BUILD)/coverage --block $(BLOCK) && exit $$status
 
 # -----------------------------------------------------------------------------
 # Mutation testing on scratch copies of the RTL

@@ -124,6 +124,9 @@ Test                          What it covers
 ``model_stray_r_after_r``,    A stray R or B in the cycle after the real one,
 ``model_stray_b_after_b``     the counterexamples of the protocol models
                               (review cases LSU-15 and LSU-16).
+``completion_queue_full``     All 32 tags completed behind a response port held
+                              low, with global, zero-mask and shared loads, then
+                              drained with and without backpressure.
 ``unit:lsu_bank_sched``       Bank scheduler unit testbench: directed and random
                               parts against its own pass model, with a reset in
                               a 16-pass part.
@@ -206,6 +209,125 @@ same proofs pass on an unmutated copy and fail on copies with a planted
 change in a bit that is read, which were run once outside the repository. No
 row is waived, and the rows of every unit run in CI.
 
+7.2 Coverage
+------------
+
+Line and branch coverage is measured by ``make coverage BLOCK=lsu`` with
+Verilator, on the first seed of every test and with the bound checkers on.
+The covered files are the units under ``rtl/lsu/core`` and ``rtl/lsu/ram``.
+The target fails when the lines or the branches are below 90 % or when a
+cover point of the plan was never hit. The following table gives the figures
+of 34 passing runs. No code is excluded.
+
+======================  ===========  ==========
+Unit                    Lines        Branches
+======================  ===========  ==========
+``mws_lsu_request``     78 / 78      22 / 22
+``mws_lsu_bank_sched``  37 / 37      12 / 12
+``mws_lsu_smem_bank``   2 / 2        2 / 2
+``mws_lsu_smem``        28 / 28      8 / 8
+``mws_lsu_coalescer``   60 / 60      10 / 10
+``mws_lsu_tracker``     59 / 59      28 / 28
+``mws_lsu_axi``         51 / 51      25 / 25
+``mws_lsu_assembly``    73 / 73      28 / 28
+``mws_lsu_csr``         118 / 118    50 / 50
+Total                   100 %        100 %
+======================  ===========  ==========
+
+The cover points belong to the cover monitor ``mws_lsu_tb_cover``, which
+judges them at the ports from its own record of takes, addresses, responses
+and register writes, with the timing of section 5.5 of the Malvasia-LSU
+Interface Specification. A zero-mask load is taken to complete in the cycle
+after its take, which the specification does not state, so the monitor fails
+a run in which a zero-mask load alone is presented other than two cycles
+after its take. It also fails a run in which its verdict on a stray R or B
+differs from that of the AXI subordinate. A point on the cycle of a
+completion is judged only when every request since the block was last idle
+was taken with ``lsu_req_ready`` high in every cycle, because only then is
+the shared timing fixed.
+
+The following table lists the cover points of the meetings of section 6.3 of
+the specification, with their hits in the run above.
+
+=====================================  =======  ==============================================
+Cover point                            Hits     Judged when
+=====================================  =======  ==============================================
+``c_store_lanes_one_word_shared``      3545     Two lanes of a store name one shared word.
+``c_store_lanes_one_word_global``      11160    Two lanes of a store name one global word.
+``c_load_lanes_one_word_shared``       5105     Two lanes of a load name one shared word.
+``c_load_lanes_one_word_global``       12613    Two lanes of a load name one global word.
+``c_bank_rows``                        8656     A shared part needs more than one pass.
+``c_shared_load_after_store``          51       A shared load of a word is taken at most two
+                                                cycles after a store to it.
+``c_load_after_store_line``            4327     A load is taken for a line with a store line
+                                                not yet answered by B.
+``c_store_after_load_line``            3674     A store is taken for a line with a read not
+                                                yet answered by R.
+``c_two_reads_one_line``               10277    AR is raised for a line already being read.
+``c_reads_reordered``                  3589     The R of the later of two reads of a line
+                                                comes first.
+``c_two_writes_one_line``              2640     AW is raised for a line already being
+                                                written.
+``c_mixed_parts_one_cycle``            23       The shared part and the last R of one load
+                                                complete in one cycle.
+``c_completions_one_cycle``            91       Loads of two tags complete in one cycle.
+``c_three_completions``                8        A zero-mask load, a shared part and an R
+                                                complete in one cycle.
+``c_completion_at_response``           8578     A load completes in the cycle of another
+                                                tag's response.
+``c_entry_reused_at_free``             14224    AR of an ID is raised three cycles after
+                                                its R.
+``c_held_load_after_b``                2613     A load taken before a B raises AR for that
+                                                line three cycles after the B.
+``c_tag_reused_next_cycle``            8127     A tag is taken in the cycle after its
+                                                response.
+``c_window_write_at_take``             33       ``CTRL`` or ``SMEM_BASE`` is written in the
+                                                cycle of a take.
+``c_w1c_meets_first_error``            1        A failing B is applied in the cycle of a
+                                                W1C of ``WRITE_ERR``, which reads 0.
+``c_w1c_meets_later_error``            2        The same, with ``WRITE_ERR`` reading 1.
+``c_stray_r_unissued``                 14       R for an ID with no read issued.
+``c_stray_b_none``                     22       B with no write issued.
+=====================================  =======  ==============================================
+
+The following table lists the cover points of the full tables and queues and
+of the errors of section 8 of the specification. A queue of the request stage
+is judged full when ``lsu_req_ready`` is low and only its path has been used
+since the block was last idle. A load with a tag still outstanding is not
+allowed, so it has no cover point.
+
+=====================================  =======  ==============================================
+Cover point                            Hits     Judged when
+=====================================  =======  ==============================================
+``c_read_table_full``                  2430     64 reads between AR valid and R.
+``c_write_queue_full``                 12948    16 writes between AW valid and B.
+``c_tags_full``                        3489     32 loads outstanding.
+``c_completion_queue_full``            1569     32 completed loads not yet answered.
+``c_shared_queue_full``                1340     Shared queue full.
+``c_global_queue_full``                17894    Global queue full.
+``c_read_slverr``                      1853     R of a read with SLVERR.
+``c_read_decerr``                      579      R of a read with DECERR.
+``c_write_slverr``                     885      B of a write with SLVERR.
+``c_write_decerr``                     172      B of a write with DECERR.
+``c_error_response``                   1504     Response with ``lsu_rsp_error`` high.
+``c_stray_r_with_ar``                  12       R in the cycle in which its AR transfers.
+``c_stray_r_repeat``                   16       R with the ID of the R of the cycle before.
+``c_stray_b_id``                       16       B with an ID other than 0.
+``c_stray_b_with_aw``                  8        B in the cycle of the only AW.
+``c_stray_failing_code``               41       Stray R or B with SLVERR or DECERR.
+``c_zero_mask_load``                   627      Load with a zero mask.
+``c_zero_mask_store``                  338      Store with a zero mask.
+``c_apb_unmapped``                     24       APB access to an unmapped address.
+``c_apb_read_only``                    22       APB write to a read-only register.
+``c_apb_partial_strobe``               45       APB write with partial strobes.
+``c_irq_write_error``                  191325   ``irq`` high from ``WRITE_ERR``.
+``c_irq_proto_error``                  1549     ``irq`` high from ``PROTO_ERR``.
+=====================================  =======  ==============================================
+
+The Verilator build took 203 s and the whole target 5 min 8 s with two jobs.
+In a ``make coverage`` of both blocks the build overlaps those of the two
+variants of Malvasia-WS.
+
 8. Joint Test with Malvasia-WS
 ==============================
 
@@ -229,5 +351,4 @@ fail on unknown bits that the specifications allow.
 ==========
 
 The following checks of the requirements have not been run on Malvasia-LSU
-yet: line and branch coverage and the cover points of the meetings, formal
-proofs, synthesis, layout, equivalence of a netlist and netlist simulation.
+yet: formal proofs, synthesis, layout, equivalence of a netlist and netlist simulation.

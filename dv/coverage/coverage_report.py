@@ -19,7 +19,20 @@ from testbench import read_rows  # noqa: E402
 
 ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 GOAL = 90.0
-EXCLUSIONS, COVER_POINTS = "dv/coverage/exclusions.txt", "dv/coverage/cover_points.txt"
+
+# Covered files, runs and lists of each block. A block with one variant has
+# no variants column in its cover point list.
+BLOCKS = {
+    "ws": {"title": "Malvasia-WS", "files": "rtl/mws_rtl.f", "under": ("rtl/core/", "rtl/ram/"),
+           "variants": ("a", "b"), "exclusions": "dv/coverage/exclusions.txt",
+           "cover_points": "dv/coverage/cover_points.txt", "merged": "merged",
+           "annotated": "annotated"},
+    "lsu": {"title": "Malvasia-LSU", "files": "rtl/mws_lsu.f",
+            "under": ("rtl/lsu/core/", "rtl/lsu/ram/"), "variants": ("lsu",),
+            "exclusions": "dv/coverage/lsu_exclusions.txt",
+            "cover_points": "dv/coverage/lsu_cover_points.txt", "merged": "merged_lsu",
+            "annotated": "annotated_lsu"},
+}
 
 
 def stop(message):
@@ -61,44 +74,47 @@ def row(label, lines, branches, excluded="", mark=True):
             f"{branches[1]:<5} {shown[1]}  {excluded:>4}").rstrip() + "  below goal" * low
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--build", default="build/coverage")
-    build = os.path.abspath(parser.parse_args().build)
-    os.chdir(ROOT)
-    if shutil.which("verilator_coverage") is None:
-        stop("verilator_coverage is not on the path")
+def read_lists(block, scope):
+    rules, listed = [], []
+    for number, (name, place, reason) in read_rows(block["exclusions"], 3, "file where reason", 2):
+        span = re.fullmatch(r"(\d+)(?:-(\d+))?", place)
+        if name not in scope or not span and not re.fullmatch(r"/.+/", place):
+            stop(f"{block['exclusions']}:{number}: expected a covered file and a line, a-b or "
+                 f"/pattern/")
+        rules.append({"where": f"{block['exclusions']}:{number}", "file": name, "text": place,
+                      "reason": reason, "points": 0, "lines": set(),
+                      "lines_of": range(int(span[1]), int(span[2] or span[1]) + 1) if span else (),
+                      "pattern": None if span else re.compile(place[1:-1])})
+    single = len(block["variants"]) == 1
+    for number, fields in read_rows(block["cover_points"], 1 if single else 2,
+                                    "name" if single else "variants name"):
+        if single and len(fields) == 1:
+            listed.append((block["variants"][0], fields[0]))
+            continue
+        variants = fields[0].lower().split(",")
+        if single or len(fields) != 2 or set(variants) - set(block["variants"]):
+            stop(f"{block['cover_points']}:{number}: expected " +
+                 ("one name" if single else "'variants name' with variants A and B"))
+        listed += [(variant, fields[1]) for variant in variants]
+    return rules, listed
 
-    # Inputs, and data only from a build of the RTL as it is now
-    scope = [f[0] for _, f in read_rows("rtl/mws_rtl.f", 1, "file")
-             if f[0].startswith(("rtl/core/", "rtl/ram/"))]
-    if not scope or not os.path.exists(os.path.join(build, "runs.txt")):
-        stop(f"no covered RTL file, or no coverage runs in {build}")
+
+def report_block(block, runs, build):
+    """Report lines and failures of one block."""
+    scope = [f[0] for _, f in read_rows(block["files"], 1, "file")
+             if f[0].startswith(block["under"])]
+    if not scope:
+        stop(f"no covered RTL file in {block['files']}")
     built = {f[1]: f[0] for _, f in read_rows(f"{build}/sources.txt", 2, "digest file")}
     for name in scope:
         with open(name, "rb") as handle:
             if built.get(name) != hashlib.sha256(handle.read()).hexdigest():
                 stop(f"{name} changed after the coverage build: rerun the runs")
-    runs = [f for _, f in read_rows(f"{build}/runs.txt", 5, "status test variant seed data")]
-    if any(len(run) != 5 for run in runs):
-        stop("runs.txt holds a line with other than five fields")
-    rules, listed = [], []
-    for number, (name, place, reason) in read_rows(EXCLUSIONS, 3, "file where reason", 2):
-        span = re.fullmatch(r"(\d+)(?:-(\d+))?", place)
-        if name not in scope or not span and not re.fullmatch(r"/.+/", place):
-            stop(f"{EXCLUSIONS}:{number}: expected a covered file and a line, a-b or /pattern/")
-        rules.append({"where": f"{EXCLUSIONS}:{number}", "file": name, "text": place,
-                      "reason": reason, "points": 0, "lines": set(),
-                      "lines_of": range(int(span[1]), int(span[2] or span[1]) + 1) if span else (),
-                      "pattern": None if span else re.compile(place[1:-1])})
-    for number, (variants, point, *extra) in read_rows(COVER_POINTS, 2, "variants name"):
-        if extra or set(variants.lower().split(",")) - {"a", "b"}:
-            stop(f"{COVER_POINTS}:{number}: expected 'variants name' with variants A and B")
-        listed += [(variant, point) for variant in variants.lower().split(",")]
+    rules, listed = read_lists(block, scope)
 
-    # Passing runs merged per variant for the cover points, then both
+    # Passing runs merged per variant for the cover points, then across variants
     cover, merged = collections.Counter(), []
-    for variant in sorted({run[2] for run in runs}):
+    for variant in block["variants"]:
         inputs = [f"{build}/{run[4]}" for run in runs if run[0] == "PASS" and run[2] == variant]
         if not inputs or not all(map(os.path.exists, inputs)):
             stop(f"variant {variant.upper()} has no passing run or lacks data")
@@ -113,20 +129,22 @@ def main():
                 hier = fields["h"].replace("__BRA__", "[").replace("__KET__", "]")
                 hier = re.sub(r"\[[^\]]*\]", "[*]", hier.replace("__DOT__", "."))
                 cover[(variant, hier)] += count
-    tool("--write", f"{build}/merged.dat", *merged)
-    tool("--write-info", f"{build}/merged.info", f"{build}/merged.dat")
-    shutil.rmtree(f"{build}/annotated", ignore_errors=True)
-    tool("--annotate", f"{build}/annotated", "--annotate-all", "--annotate-points",
-         "--annotate-min", "1", f"{build}/merged.dat")
+    data, info = f"{build}/{block['merged']}.dat", f"{build}/{block['merged']}.info"
+    if len(merged) > 1:
+        tool("--write", data, *merged)
+    tool("--write-info", info, data)
+    shutil.rmtree(f"{build}/{block['annotated']}", ignore_errors=True)
+    tool("--annotate", f"{build}/{block['annotated']}", "--annotate-all", "--annotate-points",
+         "--annotate-min", "1", data)
 
     # Line counts of the tool, then points summed over instances and variants
     counts, name = collections.defaultdict(dict), None
-    for key, value in records(f"{build}/merged.info"):
+    for key, value in records(info):
         name = value if key == "SF" else name
         if key == "DA":
             counts[name][int(value.split(",")[0])] = int(value.split(",")[1])
     points = collections.defaultdict(lambda: [0, set()])
-    for fields, count in records(f"{build}/merged.dat"):
+    for fields, count in records(data):
         if fields.get("f") not in scope:
             continue
         if fields.get("t") not in ("line", "branch") or fields.get("o") not in ARMS | {"block"}:
@@ -180,14 +198,15 @@ def main():
     failures += [f"{r['where']}: exclusion matches no coverage point or line"
                  for r in rules if not r["points"] and not r["lines"]]
 
-    # Report
+    # Table, cover points and exclusions
     total = [tuple(sum(unit[i][j] for unit in units.values()) for j in (0, 1)) for i in (0, 1)]
     report = [f"{'unit':<22} {'lines':>11} {'%':>6}  {'branches':>11} {'%':>6}  {'excl':>4}"]
-    report += ["-" * len(report[0])] + [row(os.path.basename(name)[:-3], lines, branches, str(
+    report = [block["title"], "=" * len(block["title"]), ""] + report
+    report += ["-" * len(report[-1])] + [row(os.path.basename(name)[:-3], lines, branches, str(
         excluded)) for name, (lines, branches, excluded) in units.items()]
-    report += ["-" * len(report[0]), row("total", *total, mark=False), "",
+    report += ["-" * len(report[3]), row("total", *total, mark=False), "",
                "Cover points (hits, variant, name):"]
-    failures += [f"{figure} coverage {percent(*pair):.1f}% is below {GOAL:.0f}%"
+    failures += [f"{block['title']} {figure} coverage {percent(*pair):.1f}% is below {GOAL:.0f}%"
                  for figure, pair in zip(("line", "branch"), total) if percent(*pair) < GOAL]
     for variant, name in listed:
         count = cover.get((variant, name))
@@ -198,17 +217,45 @@ def main():
         "Cover points outside the test plan list:": [
             f"{cover[key]:>9}  {key[0].upper()}  {key[1]}"
             for key in sorted(set(cover) - set(listed))],
-        "Runs left out of the figures because they failed:": [
-            f"  {run[1]} variant {run[2].upper()} seed {run[3]}"
-            for run in runs if run[0] != "PASS"],
         "Exclusions:": [f"  {r['file']} {r['text']} ({r['points']} points, {len(r['lines'])} "
                         f"lines): {r['reason']}" for r in rules]}
     for title, lines in sections.items():
         report += ["", title] + lines if lines else []
-    report += [""] + (["FAIL " + f for f in failures] if failures else ["coverage goals met"])
+    return report + [""], failures
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/coverage")
+    parser.add_argument("--block", choices=("ws", "lsu", "all"), default="all")
+    args = parser.parse_args()
+    build = os.path.abspath(args.build)
+    os.chdir(ROOT)
+    if shutil.which("verilator_coverage") is None:
+        stop("verilator_coverage is not on the path")
+    if not os.path.exists(os.path.join(build, "runs.txt")):
+        stop(f"no coverage runs in {build}")
+    runs = [f for _, f in read_rows(f"{build}/runs.txt", 5, "status test variant seed data")]
+    if any(len(run) != 5 for run in runs):
+        stop("runs.txt holds a line with other than five fields")
+
+    # Each block asked for is reported, the core first
+    report, failures = [], []
+    for key in ("ws", "lsu"):
+        if args.block in (key, "all"):
+            lines, found = report_block(BLOCKS[key], runs, build)
+            report += lines
+            failures += found
+    failed = [f"  {run[1]} variant {run[2].upper()} seed {run[3]}"
+              for run in runs if run[0] != "PASS"]
+    if failed:
+        report += ["Runs left out of the figures because they failed:"] + failed + [""]
+    report += ["FAIL " + f for f in failures] if failures else ["coverage goals met"]
     with open(f"{build}/coverage_summary.txt", "w", encoding="utf-8") as out:
         out.write("\n".join(report) + "\n")
-    print("\n".join(report) + f"\nannotated sources in {build}/annotated")
+    print("\n".join(report) + f"\nannotated sources in {build}/" +
+          " and ".join(BLOCKS[key]["annotated"] for key in ("ws", "lsu")
+                       if args.block in (key, "all")))
     return 1 if failures else 0
 
 

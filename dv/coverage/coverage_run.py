@@ -25,23 +25,37 @@ from testbench import VARIANT_INDEX, is_known, read_known, read_list, run, top_r
 # grow into one function that the C++ compiler takes most of an hour over. The
 # code run once at start, which holds the coverage table of every generate
 # block in one function, is compiled without optimization for the same reason.
-VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
-             "--unroll-count", "4",
-             "--coverage-line", "--coverage-user", "--x-initial", "unique",
-             "--timescale", "1ns/1ps", "--top-module", "tb",
-             "-f", "rtl/mws_macro_model.f", "-f", "rtl/mws_rtl.f", "rtl/top/mws_top_a.sv",
-             "rtl/top/mws_top_b.sv", "-f", "rtl/mws_checkers.f", "-f", "dv/tb/tb.f",
-             "rtl/lint.vlt", "dv/tb/tb.vlt"]
+COMMON = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
+          "--unroll-count", "4",
+          "--coverage-line", "--coverage-user", "--x-initial", "unique",
+          "--timescale", "1ns/1ps"]
+VERILATOR = COMMON + ["--top-module", "tb",
+                      "-f", "rtl/mws_macro_model.f", "-f", "rtl/mws_rtl.f", "rtl/top/mws_top_a.sv",
+                      "rtl/top/mws_top_b.sv", "-f", "rtl/mws_checkers.f", "-f", "dv/tb/tb.f",
+                      "rtl/lint.vlt", "dv/tb/tb.vlt"]
+
+# The LSU testbench calls every test from one initial block, which Verilator
+# turns into one coroutine of some 20 MB of C++. It is compiled without
+# optimization, because gcc needs over a quarter of an hour for it at -Os.
+VERILATOR_LSU = COMMON + ["--top-module", "lsu_tb",
+                          "-f", "rtl/mws_lsu_macro_model.f", "-f", "rtl/mws_lsu.f",
+                          "-f", "rtl/mws_lsu_checkers.f", "-f", "dv/lsu/tb/tb.f",
+                          "rtl/lint.vlt", "dv/coverage/lsu_tb.vlt"]
+OPTIMIZE = {"ws": ["OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"],
+            "lsu": ["OPT_FAST=-O0", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"]}
 
 
 def build(variant, folder, jobs, model):
     log = os.path.join(folder, f"build_{variant}.log")
     objects = os.path.join(folder, f"obj_{variant}")
-    code, elapsed, _ = run(VERILATOR + [f"-GVARIANT={VARIANT_INDEX[variant]}"] + model +
-                           ["-CFLAGS", f"-I{os.path.join(ROOT, 'dv', 'model')}",
-                            "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O1",
-                            "-MAKEFLAGS", "OPT_SLOW=-O0",
-                            "--Mdir", objects, "-o", "sim", "-j", str(jobs)],
+    block = "lsu" if variant == "lsu" else "ws"
+    command = VERILATOR_LSU if block == "lsu" else \
+        VERILATOR + [f"-GVARIANT={VARIANT_INDEX[variant]}"]
+    model_folder = os.path.join(ROOT, "dv", "lsu", "model") if block == "lsu" else \
+        os.path.join(ROOT, "dv", "model")
+    code, elapsed, _ = run(command + model[block] + ["-CFLAGS", f"-I{model_folder}"] +
+                           [flag for option in OPTIMIZE[block] for flag in ("-MAKEFLAGS", option)] +
+                           ["--Mdir", objects, "-o", "sim", "-j", str(jobs)],
                            log, None, cwd=ROOT)
     binary = os.path.join(objects, "sim")
     return variant, code == 0 and os.access(binary, os.X_OK), binary, log, elapsed
@@ -52,8 +66,9 @@ def simulate(entry, binary, folder, timeout):
     stem = os.path.join(folder, f"{test}_{variant}_{seed}")
     if os.path.exists(stem + ".dat"):
         os.remove(stem + ".dat")
-    command = [binary, f"+test={test}", f"+seed={seed}", "+cases=dv/tests/cases",
-               f"+verilator+coverage+file+{stem}.dat"]
+    command = [binary, f"+test={test}", f"+seed={seed}", f"+verilator+coverage+file+{stem}.dat"]
+    if variant != "lsu":
+        command.append("+cases=dv/tests/cases")
     if "random_state" in flags:
         command += ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     code, elapsed, text = run(command, stem + ".log", timeout, cwd=ROOT)
@@ -64,23 +79,45 @@ def simulate(entry, binary, folder, timeout):
     return entry, passed, elapsed, stem, message
 
 
+# The LSU runs take the first seed of each test, as the full list would add
+# some ten minutes to CI, and the random tests run longest. Line, branch and
+# cover point figures are met on these seeds alone.
+def lsu_runs(entries):
+    first = {}
+    for entry in entries:
+        first.setdefault(entry[0], entry)
+    return list(first.values())
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/coverage")
     parser.add_argument("--list", default="dv/tb/tests.txt")
+    parser.add_argument("--lsu-list", default="dv/lsu/tb/tests.txt")
+    parser.add_argument("--block", choices=("ws", "lsu", "all"), default="all")
     parser.add_argument("--known", default="dv/known_issues.txt")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", default="", help="regular expression on test names")
-    parser.add_argument("--model", nargs="+", required=True, help="reference model C sources")
+    parser.add_argument("--model", nargs="+", default=[], help="Malvasia-WS model C sources")
+    parser.add_argument("--lsu-model", nargs="+", default=[], help="Malvasia-LSU model C sources")
     args = parser.parse_args()
 
     folder = os.path.abspath(args.build)
     if shutil.which("verilator") is None:
         sys.exit("verilator is not on the path")
-    entries = [e for e in read_list(os.path.join(ROOT, args.list)) if re.search(args.only, e[0])]
+    entries = []
+    if args.block != "lsu":
+        entries += read_list(os.path.join(ROOT, args.list))
+    if args.block != "ws":
+        entries += lsu_runs(read_list(os.path.join(ROOT, args.lsu_list), block="lsu"))
+    entries = [e for e in entries if re.search(args.only, e[0])]
     if not entries:
         sys.exit("no test selected")
+    model = {"ws": args.model, "lsu": args.lsu_model}
+    for block in sorted({"lsu" if e[1] == "lsu" else "ws" for e in entries}):
+        if not model[block]:
+            sys.exit(f"no model sources given for block {block}")
     known = read_known(os.path.join(ROOT, args.known))
     os.makedirs(os.path.join(folder, "runs"), exist_ok=True)
 
@@ -99,7 +136,7 @@ def main():
          concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as runners:
         pending = []
         for future in concurrent.futures.as_completed([builders.submit(
-                build, v, folder, max(1, args.jobs // len(variants)), args.model)
+                build, v, folder, max(1, args.jobs // len(variants)), model)
                 for v in variants]):
             variant, ok, binary, log, elapsed = future.result()
             print(f"BUILD {variant} {'done' if ok else 'FAILED'} ({elapsed:.0f} s) {log}",

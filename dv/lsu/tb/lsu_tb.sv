@@ -362,6 +362,52 @@ module lsu_tb;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  mws_lsu_tb_cover u_cover (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctrl         (ctrl_shadow),
+      .base         (base_shadow),
+      .lsu_req_valid(lsu_req_valid),
+      .lsu_req_ready(lsu_req_ready),
+      .lsu_req_store(lsu_req_store),
+      .lsu_req_tag  (lsu_req_tag),
+      .lsu_req_mask (lsu_req_mask),
+      .lsu_req_imm  (lsu_req_imm),
+      .lsu_req_addr (lsu_req_addr),
+      .lsu_rsp_valid(lsu_rsp_valid),
+      .lsu_rsp_ready(lsu_rsp_ready),
+      .lsu_rsp_tag  (lsu_rsp_tag),
+      .lsu_rsp_error(lsu_rsp_error),
+      .axi_awvalid  (axi_awvalid),
+      .axi_awready  (axi_awready),
+      .axi_awaddr   (axi_awaddr),
+      .axi_bvalid   (axi_bvalid),
+      .axi_bready   (axi_bready),
+      .axi_bid      (axi_bid),
+      .axi_bresp    (axi_bresp),
+      .axi_arvalid  (axi_arvalid),
+      .axi_arready  (axi_arready),
+      .axi_arid     (axi_arid),
+      .axi_araddr   (axi_araddr),
+      .axi_rvalid   (axi_rvalid),
+      .axi_rready   (axi_rready),
+      .axi_rid      (axi_rid),
+      .axi_rresp    (axi_rresp),
+      .apb_psel     (apb_psel),
+      .apb_penable  (apb_penable),
+      .apb_pwrite   (apb_pwrite),
+      .apb_paddr    (apb_paddr),
+      .apb_pwdata   (apb_pwdata),
+      .apb_pstrb    (apb_pstrb),
+      .irq          (irq),
+      .idle         (idle),
+      .r_stray      (axi_r_stray),
+      .b_stray      (axi_b_stray)
+  );
+
+  // ---------------------------------------------------------------------------
   // Take, response and B bookkeeping
   // ---------------------------------------------------------------------------
   typedef struct {
@@ -984,8 +1030,9 @@ module lsu_tb;
     int total;
     if (ending) return;
     ending = 1'b1;
-    total  = tb_errors + apb.errors + u_axi.errors;
-    $display("ERRORS tb=%0d apb=%0d axi=%0d", tb_errors, apb.errors, u_axi.errors);
+    total  = tb_errors + apb.errors + u_axi.errors + u_cover.errors;
+    $display("ERRORS tb=%0d apb=%0d axi=%0d cover=%0d", tb_errors, apb.errors, u_axi.errors,
+             u_cover.errors);
     $display(
         "STATS takes=%0d loads=%0d stores=%0d responses=%0d errors=%0d ar=%0d aw=%0d r=%0d b=%0d stray_r=%0d stray_b=%0d cycles=%0d",
         takes, load_takes, store_takes, responses, error_responses, u_axi.ar_count, u_axi.aw_count,
@@ -3839,6 +3886,48 @@ module lsu_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Test: completion_queue_full
+  // ---------------------------------------------------------------------------
+  // Responses are held off until every tag has completed, so all 32 loads wait
+  // in the completion queue, and the queue is then drained with backpressure.
+  localparam int COMPLETION_WAIT = 400;
+
+  task automatic test_completion_queue_full();
+    int unsigned addresses[NUM_LANES];
+    request_t    request;
+    longint      first_take;
+
+    knobs_calm();
+    open_window(WINDOW_A);
+    fill_shared(WINDOW_A, 4);
+    for (int round = 0; round < 4; round++) begin
+      u_core.rsp_ready_pct = 0;
+      first_take           = takes;
+      for (int tag = 0; tag < LOAD_TAGS; tag++) begin
+        int unsigned line;
+        line = (GLOBAL_A >> 4) + 64 * round + tag;
+        foreach (addresses[lane]) begin
+          if (round == 3 && tag % 4 == 2) addresses[lane] = shared_address(WINDOW_A, tag % 4, lane);
+          else addresses[lane] = 16 * line + random_below(16);
+        end
+        request     = shaped(1'b0, (round > 0 && tag % 4 == 1) ? 0 : random_mask(), addresses);
+        request.tag = tag;
+        send(request);
+      end
+      wait_for_takes(first_take + LOAD_TAGS);
+      wait_cycles(COMPLETION_WAIT);
+      if (responses != load_takes - LOAD_TAGS)
+        tb_fail($sformatf("%0d responses while the response port was held low",
+                          responses - (load_takes - LOAD_TAGS)));
+      u_core.rsp_ready_pct   = (round % 2 == 0) ? 100 : 60;
+      u_core.rsp_stretch_max = (round % 2 == 0) ? 0 : 6;
+      u_core.rsp_run_max     = 10;
+      wait_drained();
+      u_core.rsp_stretch_max = 0;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test selection
   // ---------------------------------------------------------------------------
   initial begin : main
@@ -3885,6 +3974,7 @@ module lsu_tb;
       "review_multi_line_rate": test_review_multi_line_rate();
       "model_stray_r_after_r": test_model_stray_r_after_r();
       "model_stray_b_after_b": test_model_stray_b_after_b();
+      "completion_queue_full": test_completion_queue_full();
       default:                tb_fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();
