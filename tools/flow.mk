@@ -62,23 +62,36 @@ SYN_DONT_USE   = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_KEEP_UNITS ?= mws_fetch mws_ibuffer mws_predicate mws_scoreboard mws_pool mws_issue \
                   mws_opc mws_rf mws_dispatch mws_writeback mws_lifecycle mws_fault_queue mws_csr
 
+# Malvasia-LSU: the 32 shared-memory macros and the eight units of mws_lsu_top
+LSU_SYN_MACRO_LIBS   = fakeram7_256x32.lib
+LSU_SYN_KEEP_UNITS  ?= mws_lsu_request mws_lsu_bank_sched mws_lsu_smem mws_lsu_coalescer \
+                       mws_lsu_tracker mws_lsu_axi mws_lsu_assembly mws_lsu_csr
+
 # The cell libraries are in ps and the macro library in ns, so the macro library
 # goes last to keep ps as the unit of the run and of the constraints.
-SYN_LIBS = $(addprefix $(SYN_LIB_DIR)/,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS))
+SYN_LIBS     = $(addprefix $(SYN_LIB_DIR)/,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS))
+LSU_SYN_LIBS = $(addprefix $(SYN_LIB_DIR)/,$(SYN_CELL_LIBS) $(LSU_SYN_MACRO_LIBS))
 
-# Synthesis of variant $(1) into folder $(2): netlist, reports and log
-define SYNTH_CMD
+# Synthesis of top $(1) from file list $(2) into folder $(3), with libraries
+# $(4) and kept units $(5): netlist, reports and log
+define SYNTH_RUN
 @test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-@for lib in $(SYN_LIBS); do test -f $$lib || { echo "missing $$lib"; exit 1; }; done
-mkdir -p $(2)
-$(SYNTHESIS) tools/synth.tcl -top mws_top_$(1) -files rtl/mws_$(1).f -sdc syn/mws.sdc \
-  -out $(2) -threads $(SYN_THREADS) -effort $(SYN_EFFORT) -goal $(SYN_GOAL) -reset rst_n -stages $(2)/stages \
-  $(foreach lib,$(SYN_LIBS),-lib $(lib)) $(foreach cell,$(SYN_DONT_USE),-dont_use '$(cell)') \
-  $(foreach unit,$(SYN_KEEP_UNITS),-keep $(unit)) \
-  > $(2)/synth.log 2>&1 || { tail -n 20 $(2)/synth.log; exit 1; }
-@grep -E '\[(FLOW-04[0-6]|SDC-00[0-9])\]' $(2)/synth.log || true
-@cat $(2)/groups.txt
+@for lib in $(4); do test -f $$lib || { echo "missing $$lib"; exit 1; }; done
+mkdir -p $(3)
+$(SYNTHESIS) tools/synth.tcl -top $(1) -files $(2) -sdc syn/mws.sdc \
+  -out $(3) -threads $(SYN_THREADS) -effort $(SYN_EFFORT) -goal $(SYN_GOAL) -reset rst_n -stages $(3)/stages \
+  $(foreach lib,$(4),-lib $(lib)) $(foreach cell,$(SYN_DONT_USE),-dont_use '$(cell)') \
+  $(foreach unit,$(5),-keep $(unit)) \
+  > $(3)/synth.log 2>&1 || { tail -n 20 $(3)/synth.log; exit 1; }
+@grep -E '\[(FLOW-04[0-6]|SDC-00[0-9])\]' $(3)/synth.log || true
+@cat $(3)/groups.txt
 endef
+
+# Synthesis of variant $(1) into folder $(2)
+SYNTH_CMD = $(call SYNTH_RUN,mws_top_$(1),rtl/mws_$(1).f,$(2),$(SYN_LIBS),$(SYN_KEEP_UNITS))
+
+# Synthesis of Malvasia-LSU into folder $(1)
+LSU_SYNTH_CMD = $(call SYNTH_RUN,mws_lsu_top,rtl/mws_lsu.f,$(1),$(LSU_SYN_LIBS),$(LSU_SYN_KEEP_UNITS))
 
 # Unit testbench: compile and run one, with {files} {top} {seed} filled in by
 # the mutant runner.
@@ -112,31 +125,34 @@ endef
 # -----------------------------------------------------------------------------
 # Equivalence of a netlist to the RTL
 # -----------------------------------------------------------------------------
-EQUIV_THREADS ?= 4
-EQUIV_BUDGET  ?= 3600
-EQUIV_LIBS     = $(SYN_LIBS)
+# The Makefile gives EQUIV_MACRO_LIBS the shared-memory macro library for
+# Malvasia-LSU.
+EQUIV_THREADS    ?= 4
+EQUIV_BUDGET     ?= 3600
+EQUIV_MACRO_LIBS ?= $(SYN_MACRO_LIBS)
+EQUIV_LIBS        = $(addprefix $(SYN_LIB_DIR)/,$(SYN_CELL_LIBS) $(EQUIV_MACRO_LIBS))
 
-# Proof of netlist $(2) of variant $(1) against the RTL in folder $(3), guided
-# by the stages of synthesis in $(4). eqcheck runs in the real folder with its
-# inputs one level below. The macros are cells of their library, so they are
-# compared at their pins. A pass needs exit 0 and a report that compares every
-# output bit and every macro input pin of the reference (equiv_report.py),
-# which checks the exit against the report.
-define EQUIV_CMD
-@test -f $(2) || { echo "missing netlist $(2)"; exit 1; }
-@test -d $(4) || { echo "missing synthesis stages $(4)"; exit 1; }
+# Proof of netlist $(3) of top $(1), built from file list $(2), against the
+# RTL in folder $(4), guided by the stages of synthesis in $(5). eqcheck runs
+# in the real folder with its inputs one level below. The macros are cells of
+# their library, so they are compared at their pins. A pass needs exit 0 and a
+# report that compares every output bit and every macro input pin of the
+# reference (equiv_report.py), which checks the exit against the report.
+define EQUIV_RTL_RUN
+@test -f $(3) || { echo "missing netlist $(3)"; exit 1; }
+@test -d $(5) || { echo "missing synthesis stages $(5)"; exit 1; }
 @command -v $(EQUIVALENCE) >/dev/null || { echo "missing $(EQUIVALENCE)"; exit 1; }
-rm -rf $(3) && mkdir -p $(3)/in
-$(SYNTHESIS) ref --top mws_top_$(1) --lib $(SYN_LIB_DIR)/fakeregfile_128x64.lib \
-  -o $(3)/in/ref.v --findings $(3)/findings.txt -f rtl/mws_$(1).f > $(3)/ref.log 2>&1 \
-  || { tail -n 20 $(3)/ref.log; exit 1; }
-cp $(2) $(3)/in/net.v
-cp -r $(4) $(3)/in/stages
+rm -rf $(4) && mkdir -p $(4)/in
+$(SYNTHESIS) ref --top $(1) $(foreach lib,$(EQUIV_MACRO_LIBS),--lib $(SYN_LIB_DIR)/$(lib)) \
+  -o $(4)/in/ref.v --findings $(4)/findings.txt -f $(2) > $(4)/ref.log 2>&1 \
+  || { tail -n 20 $(4)/ref.log; exit 1; }
+cp $(3) $(4)/in/net.v
+cp -r $(5) $(4)/in/stages
 { echo "input_paths:"; \
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-  echo "verilog_design1_top: 'mws_top_$(1)'"; \
-  echo "verilog_design2_top: 'mws_top_$(1)'"; \
+  echo "verilog_design1_top: '$(1)'"; \
+  echo "verilog_design2_top: '$(1)'"; \
   separator=""; printf "liberty_files: ["; for lib in $(EQUIV_LIBS); do \
     printf "%s'%s'" "$$separator" "$$lib"; separator=", "; done; echo "]"; \
   echo "mode: replace"; \
@@ -147,14 +163,20 @@ cp -r $(4) $(3)/in/stages
   echo "threads: $(EQUIV_THREADS)"; \
   echo "budget_wall_s: $(EQUIV_BUDGET)"; \
   echo "report_json: 'report.json'"; \
-  echo "log_file: 'detail.log'"; } > $(3)/job.yaml
-@grep -v -E '^(wire|module|file|memory|box) ' $(3)/findings.txt || true
-cd $(3) && $(EQUIVALENCE) --config job.yaml > run.log 2>&1; status=$$?; \
+  echo "log_file: 'detail.log'"; } > $(4)/job.yaml
+@grep -v -E '^(wire|module|file|memory|box) ' $(4)/findings.txt || true
+cd $(4) && $(EQUIVALENCE) --config job.yaml > run.log 2>&1; status=$$?; \
   tail -n 5 run.log; echo "equivalence exit $$status"; \
   python3 $(CURDIR)/tools/equiv_report.py report.json --exit $$status --mode replace \
-    --reference in/ref.v --top mws_top_$(1) --expect-macros \
-    $(foreach lib,$(SYN_MACRO_LIBS),--macro-lib $(SYN_LIB_DIR)/$(lib))
+    --reference in/ref.v --top $(1) --expect-macros \
+    $(foreach lib,$(EQUIV_MACRO_LIBS),--macro-lib $(SYN_LIB_DIR)/$(lib))
 endef
+
+# Proof of netlist $(2) of variant $(1) in folder $(3), with the stages in $(4)
+EQUIV_CMD = $(call EQUIV_RTL_RUN,mws_top_$(1),rtl/mws_$(1).f,$(2),$(3),$(4))
+
+# Proof of the netlist $(1) of Malvasia-LSU in folder $(2), with the stages in $(3)
+LSU_EQUIV_CMD = $(call EQUIV_RTL_RUN,mws_lsu_top,rtl/mws_lsu.f,$(1),$(2),$(3))
 
 
 # Register-paired proof in folder $(1) of top $(2), golden files $(3) against
@@ -185,7 +207,7 @@ define EQUIV_PAIRED_RUN
 cd $(1) && $(EQUIVALENCE) --config job.yaml > run.log 2>&1; status=$$?; \
   tail -n 2 run.log; echo "equivalence exit $$status"; \
   python3 $(CURDIR)/tools/equiv_report.py report.json --exit $$status --mode strict --top $(2) \
-    --reference in/$(6) $(foreach lib,$(SYN_MACRO_LIBS),--macro-lib $(SYN_LIB_DIR)/$(lib)) $(5)
+    --reference in/$(6) $(foreach lib,$(EQUIV_MACRO_LIBS),--macro-lib $(SYN_LIB_DIR)/$(lib)) $(5)
 endef
 
 # Proof of the routed netlist $(3) of block $(1) against its synthesized
@@ -231,4 +253,16 @@ $(SIMULATOR) sim -f rtl/mws_macro_model.f -f rtl/mws_rtl.f $(2)/mws_top_$(1)_rtl
   -nospecify --top tb --timescale 1ns/1ps -G VARIANT=$(if $(filter b,$(1)),1,0) \
   --seed $(5) --threads 2 +test=$(4) +seed=$(5) +cases=dv/tests/cases > $(3) 2>&1 \
   && ! grep -E 'is declared twice' $(3)
+endef
+
+# Run test $(3) seed $(4) of Malvasia-LSU on the sources that
+# dv/gls/gls_wrapper.py --block lsu wrote into $(1), with log $(2). The RTL
+# list of that folder leaves out the top, whose name the wrapper takes.
+define LSU_GLS_CMD
+$(SIMULATOR) sim -f rtl/mws_lsu_macro_model.f -f $(1)/mws_lsu_rtl.f $(1)/mws_lsu_top_rtl.sv \
+  $(1)/mws_lsu_top_netlist.v dv/gls/mws_gls_check.sv $(1)/mws_lsu_top_gls.sv \
+  -f rtl/mws_lsu_checkers.f -f dv/lsu/tb/tb.f $(LSU_MODEL_SOURCES) \
+  $(foreach model,$(GLS_CELL_MODELS),-v $(model)) -nospecify --top lsu_tb --timescale 1ns/1ps \
+  --seed $(4) --threads 2 +test=$(3) +seed=$(4) +cases=dv/lsu/tests/cases > $(2) 2>&1 \
+  && ! grep -E 'is declared twice' $(2)
 endef

@@ -1,6 +1,6 @@
 # =============================================================================
 # synth.tcl
-# gatesyn script: one variant at the slow corner
+# gatesyn script: one block at the slow corner
 # =============================================================================
 
 # -----------------------------------------------------------------------------
@@ -135,9 +135,11 @@ lappend groups reg2reg   [list -from $flop_clocks -to $flop_data]
 lappend groups in2reg    [list -from $inputs -to $flop_data]
 lappend groups reg2out   [list -from $flop_clocks -to $outputs]
 lappend groups in2out    [list -from $inputs -to $outputs]
+# The register file macros read on rclk, the shared-memory macros on clk.
 if {[llength $macros] > 0} {
-    set macro_reads [get_pins -of_objects $macros -filter "name==rclk"]
-    set macro_pins  [get_pins -of_objects $macros -filter "direction==input && name!=rclk && name!=wclk"]
+    set macro_reads [get_pins -of_objects $macros -filter "name==rclk || name==clk"]
+    set macro_pins  [get_pins -of_objects $macros \
+                         -filter "direction==input && name!=rclk && name!=wclk && name!=clk"]
     lappend groups to_macro   [list -to $macro_pins]
     lappend groups macro2reg  [list -from $macro_reads -to $flop_data]
     lappend groups macro2out  [list -from $macro_reads -to $outputs]
@@ -176,8 +178,9 @@ close $summary
 # Ends by unit
 # -----------------------------------------------------------------------------
 # Ends are sorted by the instance below the core, so u_core.u_dispatch.x[3]
-# counts for u_dispatch, with either separator of the kept modules. Macro pins
-# count for their unit.
+# counts for u_dispatch, with either separator of the kept modules. The units
+# of Malvasia-LSU sit right below its top (u_tracker.x[3]). Macro pins count
+# for their unit.
 proc unit_of {name} {
     set parts [split $name ./]
     if {[lindex $parts 0] eq "u_core" && [llength $parts] > 2} {
