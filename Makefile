@@ -170,8 +170,30 @@ model:
 # -----------------------------------------------------------------------------
 # Synthesis at the slow corner, one variant a call (make synth VARIANT=a)
 # -----------------------------------------------------------------------------
+# BLOCK=lsu takes synthesis, layout, equivalence and netlist simulation to
+# Malvasia-LSU, whose files go under syn/lsu, pnr/lsu, equiv/lsu-* and gls/lsu-*
+# of the build folder. VARIANT is then not used.
+ifeq ($(BLOCK),lsu)
+  SYN_NAME         = lsu
+  SYN_TOP          = mws_lsu_top
+  SYN_UNITS        = $(LSU_SYN_KEEP_UNITS)
+  GLUE             = mws_lsu_glue
+  MACRO_LEF        = fakeram7_256x32.lef
+  EQUIV_MACRO_LIBS = $(LSU_SYN_MACRO_LIBS)
+else
+  SYN_NAME         = $(VARIANT)
+  SYN_TOP          = mws_top_$(VARIANT)
+  SYN_UNITS        = $(SYN_KEEP_UNITS)
+  GLUE             = mws_glue
+  MACRO_LEF        = fakeregfile_128x64.lef
+endif
+
 synth: check-tools check-variant
+ifeq ($(BLOCK),lsu)
+	$(call LSU_SYNTH_CMD,$(BUILD)/syn/lsu)
+else
 	$(call SYNTH_CMD,$(VARIANT),$(BUILD)/syn/$(VARIANT))
+endif
 
 # -----------------------------------------------------------------------------
 # Layout, not run in CI (PNR_TARGET picks the last stage)
@@ -179,29 +201,32 @@ synth: check-tools check-variant
 # make pnr VARIANT=a UNIT=mws_fetch lays out one unit of the core, taken from
 # the synthesized netlist, and make pnr-units each unit in turn. UNIT=mws_glue
 # is the cells of the top module outside the units. Without UNIT make pnr lays
-# out the variant whole.
-UNITS        ?= $(SYN_KEEP_UNITS) mws_glue
+# out the variant whole. With BLOCK=lsu the same targets take the units of
+# Malvasia-LSU and its glue, UNIT=mws_lsu_glue.
+UNITS        ?= $(SYN_UNITS) $(GLUE)
 GLUE_LEFS     = $(FLOW_HOME)/platforms/asap7/lef/asap7sc7p5t_28_R_1x_220121a.lef \
-                $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef
-SYN_NETLIST   = $(BUILD)/syn/$(VARIANT)/mws_top_$(VARIANT).v
-unit_netlist  = $(BUILD)/syn/$(VARIANT)/units/$(1).v
-block_dir     = $(BUILD)/pnr/$(VARIANT)$(if $(filter mws_top_%,$(1)),,/$(1))
-block_netlist = $(if $(filter mws_top_%,$(1)),$(SYN_NETLIST),$(call unit_netlist,$(1)))
+                $(FLOW_HOME)/platforms/asap7/lef/$(MACRO_LEF)
+SYN_NETLIST   = $(BUILD)/syn/$(SYN_NAME)/$(SYN_TOP).v
+unit_netlist  = $(BUILD)/syn/$(SYN_NAME)/units/$(1).v
+block_dir     = $(BUILD)/pnr/$(SYN_NAME)$(if $(filter $(SYN_TOP),$(1)),,/$(1))
+block_netlist = $(if $(filter $(SYN_TOP),$(1)),$(SYN_NETLIST),$(call unit_netlist,$(1)))
 block_final   = $(call block_dir,$(1))/results/asap7/$(1)/base/6_final.v
-PNR_BLOCK     = $(if $(UNIT),$(UNIT),mws_top_$(VARIANT))
-PNR_BLOCKS    = $(if $(UNIT),$(UNIT),$(if $(UNITS),$(UNITS),mws_top_$(VARIANT)))
+PNR_BLOCK     = $(if $(UNIT),$(UNIT),$(SYN_TOP))
+PNR_BLOCKS    = $(if $(UNIT),$(UNIT),$(if $(UNITS),$(UNITS),$(SYN_TOP)))
 
 check-variant:
+ifneq ($(BLOCK),lsu)
 	$(if $(filter $(VARIANT),$(VARIANTS)),,$(error VARIANT must be one of: $(VARIANTS)))
-	$(if $(filter-out mws_top_$(VARIANT) $(UNITS),$(UNIT)),$(error UNIT must be one of: $(UNITS)))
+endif
+	$(if $(filter-out $(SYN_TOP) $(UNITS),$(UNIT)),$(error UNIT must be one of: $(UNITS)))
 
 $(SYN_NETLIST):
-	@echo "missing $@: run make synth VARIANT=$(VARIANT) first"; exit 1
+	@echo "missing $@: run make synth $(if $(filter lsu,$(BLOCK)),BLOCK=lsu,VARIANT=$(VARIANT)) first"; exit 1
 
-$(BUILD)/syn/$(VARIANT)/units/%.v: $(SYN_NETLIST) syn/unit_netlist.py
+$(BUILD)/syn/$(SYN_NAME)/units/%.v: $(SYN_NETLIST) syn/unit_netlist.py
 	@mkdir -p $(dir $@)
 	python3 syn/unit_netlist.py --netlist $(SYN_NETLIST) --unit $* --out $@ \
-	  $(if $(filter mws_glue,$*),$(foreach lef,$(GLUE_LEFS),--lef $(lef)))
+	  $(if $(filter $(GLUE),$*),$(foreach lef,$(GLUE_LEFS),--lef $(lef)))
 
 pnr: check-tools check-variant $(call block_netlist,$(PNR_BLOCK))
 	$(call PNR_CMD,$(PNR_BLOCK),$(call block_netlist,$(PNR_BLOCK)),$(call block_dir,$(PNR_BLOCK)))
@@ -219,10 +244,10 @@ pnr-units: check-variant
 # -----------------------------------------------------------------------------
 # Layout sign-off, equivalence and netlist simulation, not run in CI
 # -----------------------------------------------------------------------------
-PNR_FINAL    = $(call block_final,mws_top_$(VARIANT))
+PNR_FINAL    = $(call block_final,$(SYN_TOP))
 GLS_FROM    ?= syn
 GLS_TESTS   ?= smoke:1 smoke:2
-GLS_DIR      = $(BUILD)/gls/$(VARIANT)-$(GLS_FROM)
+GLS_DIR      = $(BUILD)/gls/$(SYN_NAME)-$(GLS_FROM)
 netlist_of   = $(if $(filter pnr,$(1)),$(PNR_FINAL),$(SYN_NETLIST))
 
 # Every unit of the variant, or UNIT alone
@@ -237,46 +262,53 @@ pnr-check: check-variant
 equiv: equiv-rtl equiv-glue equiv-pnr
 
 equiv-rtl: check-tools check-variant
+ifeq ($(BLOCK),lsu)
+	$(call LSU_EQUIV_CMD,$(SYN_NETLIST),$(BUILD)/equiv/lsu-rtl,$(BUILD)/syn/lsu/stages)
+else
 	$(call EQUIV_CMD,$(VARIANT),$(SYN_NETLIST),$(BUILD)/equiv/$(VARIANT)-rtl,$(BUILD)/syn/$(VARIANT)/stages)
+endif
 
 # The units are black boxes in this proof, so it covers the glue cells and the
 # nets between them, the units and the ports of the top
-GLUE_PROOF = $(BUILD)/equiv/$(VARIANT)-glue
+GLUE_PROOF = $(BUILD)/equiv/$(SYN_NAME)-glue
 
 # Top module, unit stubs and the top rebuilt around the glue, into folder $(1)
-glue_proof_files = python3 syn/unit_netlist.py --netlist $(SYN_NETLIST) --unit mws_glue --proof $(1) \
+glue_proof_files = python3 syn/unit_netlist.py --netlist $(SYN_NETLIST) --unit $(GLUE) --proof $(1) \
                    $(foreach lef,$(GLUE_LEFS),--lef $(lef))
 
-equiv-glue: check-tools check-variant $(call unit_netlist,mws_glue)
+equiv-glue: check-tools check-variant $(call unit_netlist,$(GLUE))
 	rm -rf $(GLUE_PROOF) && mkdir -p $(GLUE_PROOF)/in
 	$(call glue_proof_files,$(GLUE_PROOF)/in)
-	cp $(call unit_netlist,mws_glue) $(GLUE_PROOF)/in/glue.v
-	$(call EQUIV_GLUE_CMD,$(GLUE_PROOF),mws_top_$(VARIANT))
+	cp $(call unit_netlist,$(GLUE)) $(GLUE_PROOF)/in/glue.v
+	$(call EQUIV_GLUE_CMD,$(GLUE_PROOF),$(SYN_TOP))
 
 # The routed netlist of each unit against its synthesized module
 equiv-pnr: check-tools check-variant $(if $(filter 1,$(words $(PNR_BLOCKS))),$(call block_netlist,$(PNR_BLOCKS)))
 ifeq ($(words $(PNR_BLOCKS)),1)
-	$(call EQUIV_PAIR_CMD,$(PNR_BLOCKS),$(call block_netlist,$(PNR_BLOCKS)),$(call block_final,$(PNR_BLOCKS)),$(BUILD)/equiv/$(VARIANT)-pnr/$(PNR_BLOCKS))
+	$(call EQUIV_PAIR_CMD,$(PNR_BLOCKS),$(call block_netlist,$(PNR_BLOCKS)),$(call block_final,$(PNR_BLOCKS)),$(BUILD)/equiv/$(SYN_NAME)-pnr/$(PNR_BLOCKS))
 else
 	$(call EACH_BLOCK,equiv-pnr,$(PNR_BLOCKS))
 endif
 
 # A test of the proof itself: the synthesized module of one unit against a copy
 # with one planted gate fault (syn/plant_fault.py), which must end with a
-# counterexample. With PLANTED_UNIT=mws_glue the fault is planted in a copy of
-# the glue and the glue proof is run.
+# counterexample. With PLANTED_UNIT=mws_glue (mws_lsu_glue) the fault is
+# planted in a copy of the glue and the glue proof is run.
+ifeq ($(BLOCK),lsu)
+  PLANTED_UNIT ?= mws_lsu_smem
+endif
 PLANTED_UNIT ?= mws_fault_queue
-PLANTED_DIR   = $(BUILD)/equiv/$(VARIANT)-planted/$(PLANTED_UNIT)
+PLANTED_DIR   = $(BUILD)/equiv/$(SYN_NAME)-planted/$(PLANTED_UNIT)
 
 PLANT_FAULT   = python3 syn/plant_fault.py --netlist $(call unit_netlist,$(PLANTED_UNIT)) \
                 --top $(PLANTED_UNIT) $(if $(PLANTED_CELL),--instance '$(PLANTED_CELL)')
 
 equiv-planted: check-tools check-variant $(call unit_netlist,$(PLANTED_UNIT))
 	rm -rf $(PLANTED_DIR) && mkdir -p $(PLANTED_DIR)/in
-ifeq ($(PLANTED_UNIT),mws_glue)
+ifeq ($(PLANTED_UNIT),$(GLUE))
 	$(call glue_proof_files,$(PLANTED_DIR)/in)
 	$(PLANT_FAULT) --out $(PLANTED_DIR)/in/glue.v
-	$(call EQUIV_GLUE_CMD,$(PLANTED_DIR),mws_top_$(VARIANT),--expect-difference)
+	$(call EQUIV_GLUE_CMD,$(PLANTED_DIR),$(SYN_TOP),--expect-difference)
 else
 	$(PLANT_FAULT) --out $(PLANTED_DIR)/planted.v
 	$(call EQUIV_PAIR_CMD,$(PLANTED_UNIT),$(call unit_netlist,$(PLANTED_UNIT)),$(PLANTED_DIR)/planted.v,$(PLANTED_DIR)/proof,--expect-difference)
@@ -284,13 +316,16 @@ endif
 
 # Each run must exit 0 and print the testbench's PASS line and the netlist
 # monitor's
+gls_run = $(if $(filter lsu,$(BLOCK)),$(call LSU_GLS_CMD,$(1),$(2),$(3),$(4)),$(call GLS_CMD,$(VARIANT),$(1),$(2),$(3),$(4)))
+
 gls: check-tools check-variant
 	$(if $(filter syn pnr,$(GLS_FROM)),,$(error GLS_FROM must be syn or pnr))
 	$(if $(strip $(GLS_TESTS)),,$(error GLS_TESTS is empty))
-	python3 dv/gls/gls_wrapper.py --variant $(VARIANT) --netlist $(call netlist_of,$(GLS_FROM)) --out $(GLS_DIR)
+	python3 dv/gls/gls_wrapper.py $(if $(filter lsu,$(BLOCK)),--block lsu,--variant $(VARIANT)) \
+	  --netlist $(call netlist_of,$(GLS_FROM)) --out $(GLS_DIR)
 	@failed=0; for run in $(GLS_TESTS); do \
 	  test=$${run%:*}; seed=$${run#*:}; log=$(GLS_DIR)/$$test-$$seed.log; \
-	  if $(call GLS_CMD,$(VARIANT),$(GLS_DIR),$$log,$$test,$$seed) \
+	  if $(call gls_run,$(GLS_DIR),$$log,$$test,$$seed) \
 	      && grep -q "^TEST $$test seed $$seed: PASS" $$log && grep -q "^GLS result: PASS" $$log; then \
 	    echo "PASS  $$test seed $$seed"; grep -E '^GLS (netlist|cycles|control)' $$log; \
 	  else \

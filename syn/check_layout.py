@@ -20,7 +20,7 @@ EXCEPTIONS = ("set_false_path", "set_multicycle_path", "set_max_delay", "set_min
 SECTIONS = ("timing", "nets", "ports", "drc", "end")
 CORNERS = ("WC", "BC")
 CLOCK_PERIOD = 3000.0
-REGISTER = re.compile(r"^\s*(?:DFF|DHL|DLL|SDF|ICG|ASYNC_DFF)\w*_ASAP7_75t_\w+\s|^\s*fakeregfile\w*\s", re.M)
+REGISTER = re.compile(r"^\s*(?:DFF|DHL|DLL|SDF|ICG|ASYNC_DFF)\w*_ASAP7_75t_\w+\s|^\s*fake(?:regfile|ram)\w*\s", re.M)
 
 
 class Checker:

@@ -32,10 +32,16 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # -----------------------------------------------------------------------------
-# Register file macros
+# Register file and shared-memory macros
 # -----------------------------------------------------------------------------
-export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+# The blocks of Malvasia-LSU (mws_lsu_*) take the shared-memory macro.
+ifneq ($(filter mws_lsu_%,$(MWS_TOP)),)
+  export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
+  export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+else
+  export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+  export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+endif
 export MACRO_PLACE_HALO = 2 2
 
 # The macros have no GDS of their own.
@@ -58,6 +64,22 @@ ifeq ($(MWS_TOP),mws_rf)
   export PLACE_PINS_ARGS     =
 endif
 
+# The shared memory of Malvasia-LSU places its 32 macros the same way, each
+# bank a stack of its two macros with a channel on its right, 8 banks to a row.
+ifeq ($(MWS_TOP),mws_lsu_smem)
+  export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macro_place.tcl
+  export MACRO_NAME_PATTERN  = g_bank.([0-9]+).*g_macro.([0-9]+).*u_macro
+  export RF_MACRO_COUNT      = 32
+  export RF_CHANNEL_WIDTH    = 10
+  export RF_ROW_GAP          = 0.96
+  export DIE_AREA            = 0 0 180 200
+  export CORE_AREA           = 2 2 178 198
+  export CORE_UTILIZATION    =
+  export IO_PLACER_H         = M4
+  export IO_PLACER_V         = M5
+  export PLACE_PINS_ARGS     =
+endif
+
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
@@ -69,6 +91,11 @@ endif
 UNIT_UTILIZATION_mws_dispatch = 14
 UNIT_UTILIZATION_mws_opc      = 35
 UNIT_UTILIZATION_mws_glue     = 15
+
+# Of Malvasia-LSU, the AXI manager has 2,440 port bits on 3,599 cells, and the
+# glue has 32 ports on 30 cells.
+UNIT_UTILIZATION_mws_lsu_axi  = 20
+UNIT_UTILIZATION_mws_lsu_glue = 1
 
 export CORE_UTILIZATION      ?= $(or $(UNIT_UTILIZATION_$(MWS_TOP)),40)
 export CORE_ASPECT_RATIO      = 1
@@ -90,7 +117,16 @@ export PLACE_PINS_ARGS ?= -min_distance 1 -min_distance_in_tracks
 # of variant A), hold repair then stops at its buffer cap short of the margin
 # and BC hold fails after route, so these two are laid out with
 # HOLD_SLACK_MARGIN=5 and 0 given on the command line.
-export HOLD_SLACK_MARGIN = 20
+#
+# The line tracker and the AXI manager of Malvasia-LSU hold their tables and
+# channel registers through feedback muxes, and 9,293 and 2,289 of their ends
+# miss the margin before repair. At 20 ps hold repair stopped at its buffer cap
+# in both, and BC hold failed after route by 4.62 ps and 0.52 ps, so these two
+# are repaired to 5 ps.
+UNIT_HOLD_MARGIN_mws_lsu_tracker = 5
+UNIT_HOLD_MARGIN_mws_lsu_axi     = 5
+
+export HOLD_SLACK_MARGIN = $(or $(UNIT_HOLD_MARGIN_$(MWS_TOP)),20)
 
 # -----------------------------------------------------------------------------
 # Port delays after the clock tree

@@ -1,6 +1,6 @@
 # =============================================================================
 # macro_place.tcl
-# Register file macros in arrays by bank
+# RAM macros in arrays by bank
 # =============================================================================
 
 # -----------------------------------------------------------------------------
@@ -14,6 +14,13 @@ foreach name {RF_MACRO_COUNT RF_CHANNEL_WIDTH RF_ROW_GAP} {
 set expected_count $::env(RF_MACRO_COUNT)
 set channel_width  $::env(RF_CHANNEL_WIDTH)
 set row_gap        $::env(RF_ROW_GAP)
+
+# Bank, row group and column of a macro from its instance name. The shared
+# memory of Malvasia-LSU names no column, so a missing one counts as column 0.
+set name_pattern {g_bank\[(\d+)\].*g_group\[(\d+)\].*g_column\[(\d+)\]\.u_macro$}
+if {[info exists ::env(MACRO_NAME_PATTERN)] && $::env(MACRO_NAME_PATTERN) ne ""} {
+  set name_pattern $::env(MACRO_NAME_PATTERN)
+}
 
 set block [ord::get_db_block]
 set dbu   [[ord::get_db_tech] getDbUnitsPerMicron]
@@ -32,9 +39,12 @@ foreach inst [$block getInsts] {
   }
   incr count
   set name [string map {\\ {}} [$inst getName]]
-  if {![regexp {g_bank\[(\d+)\].*g_group\[(\d+)\].*g_column\[(\d+)\]\.u_macro$} \
-          $name -> bank group column]} {
-    error "macro_place.tcl: macro $name is not a register file macro"
+  set column ""
+  if {![regexp $name_pattern $name -> bank group column]} {
+    error "macro_place.tcl: macro $name does not match $name_pattern"
+  }
+  if {$column eq ""} {
+    set column 0
   }
   set key "$bank,$group,$column"
   if {[info exists macro($key)]} {
@@ -121,7 +131,7 @@ if {$array_width > $core_width || $array_height > $core_height} {
 set origin_x [expr {[$core xMin] + ($core_width - $array_width) / 2}]
 set origin_y [expr {[$core yMin] + ($core_height - $array_height) / 2}]
 
-puts [format "Register file array: %d banks of %d x %d macros, %d bank columns, %.2f x %.2f um" \
+puts [format "Macro array: %d banks of %d x %d macros, %d bank columns, %.2f x %.2f um" \
         $num_banks $num_groups $num_columns $bank_columns \
         [expr {double($array_width) / $dbu}] [expr {double($array_height) / $dbu}]]
 

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # =============================================================================
 # unit_netlist.py
-# One core unit taken out of the synthesized netlist
+# One unit taken out of the synthesized netlist
 # =============================================================================
 """Write the module of one unit, and the modules below it, to a file of its own.
 
@@ -10,13 +10,13 @@ parameters (mws_fetch__1a2b) or as a variant (mws_fetch$1). Exactly one module
 of the unit must be found. It is written under the unit's own name, so that
 layout and the equivalence proof of a unit take the same text.
 
-The unit name mws_glue stands for the cells that the top module holds outside
-the units. They are written as a module of their own, with a port for each net
-bit that links them to a unit or to a port of the top, and the clock. With
---proof the files of the glue's equivalence proof are written as well: the top
-module as it stands, black-box stubs of the units it instantiates, and a top
-module of the same name that holds the units and one instance of the glue,
-wired by the glue's port names.
+The unit name mws_glue (mws_lsu_glue for Malvasia-LSU) stands for the cells
+that the top module holds outside the units. They are written as a module of
+their own, with a port for each net bit that links them to a unit or to a port
+of the top, and the clock. With --proof the files of the glue's equivalence
+proof are written as well: the top module as it stands, black-box stubs of the
+units it instantiates, and a top module of the same name that holds the units
+and one instance of the glue, wired by the glue's port names.
 """
 
 import argparse
@@ -33,7 +33,7 @@ DECLARATION = re.compile(rf"^\s*(input|output|inout|wire)\s*(?:\[(\d+):(\d+)\])?
 CELL = re.compile(rf"^\s*({NAME})\s*({NAME})\s*\((.*?)\n\s*\);", re.M | re.S)
 PIN = re.compile(rf"\.({NAME})\s*\((.*?)\)\s*(?:,|$)", re.S)
 CONSTANT = re.compile(r"^\d*'[bdhBDH][0-9a-fA-FxXzZ_]+$")
-GLUE = "mws_glue"
+GLUE_NAMES = ("mws_glue", "mws_lsu_glue")
 
 
 def modules_of(text):
@@ -135,7 +135,7 @@ def cell_outputs(lef_paths):
     return outputs
 
 
-def glue(modules, lef_paths):
+def glue(modules, lef_paths, glue_name):
     """The cells of the top module outside the units, as a module of their own."""
     children = {child for name in modules for child in below(modules, name, [])}
     tops = [name for name in modules if name not in children]
@@ -209,7 +209,7 @@ def glue(modules, lef_paths):
         if bit == clock or bit not in outside:
             continue
         ports.append(("output" if bit in driven else "input", bit))
-    lines = [f"module {GLUE}({', '.join(names[bit] for _, bit in ports)});"]
+    lines = [f"module {glue_name}({', '.join(names[bit] for _, bit in ports)});"]
     lines += [f"  {kind} {names[bit]};" for kind, bit in ports]
     port_bits = {bit for _, bit in ports}
     lines += [f"  wire {names[bit]};" for bit in ordered if bit not in port_bits]
@@ -229,13 +229,13 @@ def glue(modules, lef_paths):
     wrapper = "".join(kept)
     tail = wrapper.rindex("endmodule")
     connections = ",\n".join(f"    .{names[bit]}({verilog(bit)})" for _, bit in ports)
-    instance = f"  {GLUE} u_glue (\n{connections}\n  );\n"
+    instance = f"  {glue_name} u_glue (\n{connections}\n  );\n"
     wrapper = re.sub(r"\n\s*\n", "\n", wrapper[:tail]) + instance + wrapper[tail:]
 
     # A cell left in the wrapper would pass the proof and be missing from the
     # glue, so only units may stay beside it.
     left = sorted({match.group(1) for match in INSTANCE.finditer(wrapper)
-                   if match.group(1) not in modules and match.group(1) not in ("module", GLUE)})
+                   if match.group(1) not in modules and match.group(1) not in ("module", glue_name)})
     if left:
         sys.exit(f"cells of the top module not taken into the glue: {' '.join(left[:5])}")
 
@@ -296,18 +296,18 @@ def main():
     if not modules:
         sys.exit(f"no module in {args.netlist}")
 
-    if args.unit == GLUE:
+    if args.unit in GLUE_NAMES:
         lefs = [path for pattern in args.lef for path in glob.glob(pattern)]
         if not lefs:
             sys.exit("the glue needs the cell LEF files (--lef)")
-        text, summary, proof = glue(modules, lefs)
+        text, summary, proof = glue(modules, lefs, args.unit)
         if args.out:
             with open(args.out, "w", encoding="utf-8") as handle:
-                handle.write(f"// {GLUE}: cells of the top module of {args.netlist} outside the units\n")
+                handle.write(f"// {args.unit}: cells of the top module of {args.netlist} outside the units\n")
                 handle.write(text)
         if args.proof:
             write_proof(args.proof, modules, args.netlist, proof)
-        print(f"{GLUE}: {summary}, {len(proof['units'])} unit modules")
+        print(f"{args.unit}: {summary}, {len(proof['units'])} unit modules")
         return 0
     if args.proof or not args.out:
         sys.exit("--proof goes with the glue alone, and a unit needs --out")

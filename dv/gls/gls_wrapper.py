@@ -3,12 +3,16 @@
 # gls_wrapper.py
 # Netlist simulation top with an RTL shadow
 # =============================================================================
-"""Write the sources of a netlist simulation of one variant.
+"""Write the sources of a netlist simulation of one variant or of the LSU.
 
 The testbench instantiates mws_top_<variant> and reads the event trace inside
 its core. A netlist has no trace, so the block seen by the testbench becomes a
 wrapper: the netlist drives every output port, and an RTL copy of the block,
 fed the same inputs, supplies the trace and a reference for each output.
+
+The testbench of Malvasia-LSU (--block lsu) reads no trace, so its wrapper
+holds the netlist, the RTL copy and the output checks only. Its RTL file list
+is written without the top source, whose module name the wrapper takes.
 """
 
 import argparse
@@ -18,6 +22,11 @@ import sys
 
 # Outputs that must be known from the end of reset on
 CONTROL_PATTERN = re.compile(r"(_valid|_ready|^irq|_pready|_pslverr)$")
+LSU_CONTROL_PATTERN = re.compile(r"(valid|ready|^irq|^idle|_pslverr)$")
+
+LSU_TOP = "mws_lsu_top"
+LSU_SOURCE = "rtl/lsu/top/mws_lsu_top.sv"
+LSU_FILE_LIST = "rtl/mws_lsu.f"
 
 TRACE_SIZES = {"a": (1, 4), "b": (2, 8)}
 
@@ -148,11 +157,24 @@ def declaration(width):
     return f"[{width - 1}:0] " if width > 1 else ""
 
 
-def wrapper_text(variant, ports, fields, expected_controls):
-    top = f"mws_top_{variant}"
-    num_sched, num_banks = TRACE_SIZES[variant]
+def lsu_file_list(root, target):
+    """The RTL file list of the LSU without its top source."""
+    kept, dropped = [], 0
+    with open(os.path.join(root, LSU_FILE_LIST), encoding="utf-8") as handle:
+        for line in handle:
+            if line.split("//")[0].strip() == LSU_SOURCE:
+                dropped += 1
+                continue
+            kept.append(line)
+    if dropped != 1:
+        sys.exit(f"{LSU_FILE_LIST}: expected {LSU_SOURCE} once, found it {dropped} times")
+    with open(target, "w", encoding="utf-8") as handle:
+        handle.writelines(kept)
+
+
+def wrapper_text(top, ports, fields, expected_controls, pattern, trace_sizes):
     outputs = [(name, width) for direction, name, width in ports if direction == "output"]
-    controls = [name for name, _ in outputs if CONTROL_PATTERN.search(name)]
+    controls = [name for name, _ in outputs if pattern.search(name)]
     if not controls or sorted(controls) != sorted(expected_controls):
         sys.exit(f"control outputs {controls} differ from those of the RTL {expected_controls}")
 
@@ -181,16 +203,18 @@ def wrapper_text(variant, ports, fields, expected_controls):
     add("  );")
     add("")
 
-    add("  // Trace, from the shadow")
-    add("  if (1) begin : u_core")
-    add(f"    mws_trace_if #(.NUM_SCHED({num_sched}), .NUM_BANKS({num_banks})) trace (")
-    add("        .clk  (clk),")
-    add("        .rst_n(rst_n)")
-    add("    );")
-    for field in fields:
-        add(f"    assign trace.{field} = u_shadow.u_core.trace.{field};")
-    add("  end")
-    add("")
+    if trace_sizes:
+        num_sched, num_banks = trace_sizes
+        add("  // Trace, from the shadow")
+        add("  if (1) begin : u_core")
+        add(f"    mws_trace_if #(.NUM_SCHED({num_sched}), .NUM_BANKS({num_banks})) trace (")
+        add("        .clk  (clk),")
+        add("        .rst_n(rst_n)")
+        add("    );")
+        for field in fields:
+            add(f"    assign trace.{field} = u_shadow.u_core.trace.{field};")
+        add("  end")
+        add("")
 
     add("  // Output comparison and control outputs")
     add(f"  mws_gls_monitor #(.CONTROLS({len(controls)})) u_monitor (")
@@ -219,26 +243,39 @@ def wrapper_text(variant, ports, fields, expected_controls):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--variant", choices=sorted(TRACE_SIZES), required=True)
+    parser.add_argument("--block", choices=["ws", "lsu"], default="ws")
+    parser.add_argument("--variant", choices=sorted(TRACE_SIZES))
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--root", default=".")
     args = parser.parse_args()
+    if args.block == "ws" and not args.variant:
+        parser.error("--variant is needed for Malvasia-WS")
 
-    top = f"mws_top_{args.variant}"
     os.makedirs(args.out, exist_ok=True)
-    rtl_source = os.path.join(args.root, f"rtl/top/{top}.sv")
+    if args.block == "lsu":
+        top = LSU_TOP
+        rtl_source = os.path.join(args.root, LSU_SOURCE)
+        pattern = LSU_CONTROL_PATTERN
+        trace_sizes = None
+        fields = []
+        lsu_file_list(args.root, os.path.join(args.out, "mws_lsu_rtl.f"))
+    else:
+        top = f"mws_top_{args.variant}"
+        rtl_source = os.path.join(args.root, f"rtl/top/{top}.sv")
+        pattern = CONTROL_PATTERN
+        trace_sizes = TRACE_SIZES[args.variant]
+        fields = trace_fields(os.path.join(args.root, "rtl/if/mws_trace_if.sv"))
     ports = read_ports(args.netlist, top)
     reference_ports = rtl_ports(rtl_source, top)
     check_ports(ports, reference_ports)
     expected_controls = [name for direction, name in reference_ports
-                         if direction == "output" and CONTROL_PATTERN.search(name)]
-    fields = trace_fields(os.path.join(args.root, "rtl/if/mws_trace_if.sv"))
+                         if direction == "output" and pattern.search(name)]
 
     modules, instances = copy_netlist(args.netlist, os.path.join(args.out, f"{top}_netlist.v"), top)
     copy_renamed(rtl_source, os.path.join(args.out, f"{top}_rtl.sv"), top, f"{top}_rtl")
     with open(os.path.join(args.out, f"{top}_gls.sv"), "w", encoding="utf-8") as handle:
-        handle.write(wrapper_text(args.variant, ports, fields, expected_controls))
+        handle.write(wrapper_text(top, ports, fields, expected_controls, pattern, trace_sizes))
     print(f"{top}: {len(ports)} ports, {len(expected_controls)} control outputs, "
           f"{modules} netlist modules ({instances} instances below the top), {len(fields)} trace fields")
 

@@ -89,7 +89,7 @@ The documents are in `doc/`, in reStructuredText.
 - Malvasia-WS and Malvasia-LSU Design Review: the failing cases found in review of both blocks, their fixes and tests.
 - Malvasia-WS Verification Plan: the test plan, with testbench, checkers, cover points and results.
 - Malvasia-WS Synthesis and Layout Report: synthesis, layout, equivalence and netlist simulation.
-- Malvasia-LSU Interface Specification, Malvasia-LSU Microarchitecture and Malvasia-LSU Verification Plan (`doc/lsu_*.rst`).
+- Malvasia-LSU Interface Specification, Malvasia-LSU Microarchitecture, Malvasia-LSU Verification Plan and Malvasia-LSU Synthesis and Layout Report (`doc/lsu_*.rst`).
 
 ## Building and testing
 
@@ -122,8 +122,12 @@ The CI command `.ci/run` runs `lint`, `elab`, `test`, `formal`, `coverage` and
 | `model`                           | Protocol models of the LSU (not in CI, needs the Debian package rumur)      |
 
 `lint`, `elab`, `test`, `mutants` and `mutants-draw` take `BLOCK=ws` or
-`BLOCK=lsu` to work on one block, and both blocks without it. `coverage`,
-`formal` and the targets from `synth` on cover Malvasia-WS only.
+`BLOCK=lsu` to work on one block, and both blocks without it. `coverage` and
+`formal` cover Malvasia-WS only. The targets from `synth` to `gls` work on
+Malvasia-WS, or on Malvasia-LSU with `BLOCK=lsu` in place of `VARIANT`
+(`make synth BLOCK=lsu`, `make pnr BLOCK=lsu UNIT=mws_lsu_tracker`). The LSU
+is laid out unit by unit like the core, its eight units and the glue of its
+top module (`mws_lsu_glue`).
 
 `make test ONLY='regex' VARIANT=a` runs the tests whose names match, in one
 variant, and `TEST_JOBS=2` limits the parallel runs. The targets from `synth`
@@ -214,9 +218,10 @@ store taken before it.
 
 This block is new in this tree and not yet released. Its specification,
 microarchitecture, RTL, bound checkers, reference model, testbench, tests,
-protocol models and mutant table are in. The requirements' coverage, formal
-proofs, synthesis, layout, equivalence and netlist simulation of the LSU have
-not been run yet, nor the joint test with Malvasia-WS.
+protocol models and mutant table are in, and it has been synthesized, laid
+out unit by unit, proved equal to its RTL and run as a netlist. The
+requirements' coverage and formal proofs of the LSU have not been run yet, nor
+the joint test with Malvasia-WS.
 
 ### Block diagram
 
@@ -289,15 +294,19 @@ The following table summarizes the other checks of the LSU.
 | Tests (`make test BLOCK=lsu`)          | All 72 runs pass: 69 top-level runs of 33 tests and the bank scheduler unit testbench, with every bound checker on |
 | Protocol models (`make model`)         | The message model (132,832 states) and the cycle model (1,534,708 states) pass with no error or deadlock, and 8 planted copies each give a counterexample |
 | Mutants (`make mutants BLOCK=lsu`)     | Of 30 rows (15 in control logic, 15 in data), 27 killed and three (m018, m022, m023) proved equivalent by `make mutants-prove BLOCK=lsu`, with none waived. The rows of every unit run in CI |
+| Synthesis (`make synth BLOCK=lsu`)     | Meets 3.0 ns at the slow corner: 162,004 cells with the 32 macros, 34,648 flip-flops, 35,283 um2 of which 11,008 um2 of macros, period by the layout estimate 1,436 ps, worst slack +605.5 ps before buffering |
+| Layout (`make pnr-units BLOCK=lsu`, `make pnr-check BLOCK=lsu`) | Laid out unit by unit, because the block is far above the 40,000 cells allowed whole: the 8 units and the glue each pass every sign-off check, with no router DRC violation, every signal net routed and no negative setup or hold slack at WC and BC. Tightest setup slack +414.9 ps (WC), tightest hold slack +5.2 ps (BC) |
+| Equivalence (`make equiv-rtl BLOCK=lsu`, `make equiv-glue BLOCK=lsu`, `make equiv-pnr BLOCK=lsu`) | The synthesized netlist is equivalent to the RTL (all 1,268 output bits and 1,376 macro pins compared), the top module equal to its glue and units, and all 9 routed blocks equal to their synthesized modules. `make equiv-planted BLOCK=lsu` shows a counterexample for a planted fault |
+| Netlist simulation (`make gls BLOCK=lsu`) | `smoke` (seeds 1 and 2), `random_mix`, `reset_mid`, `read_error`, `stray_responses` and `apb_regs` (seed 1) pass on the synthesized netlist from unknown values, with all 11 control outputs known at the end of reset |
 
 ### Not run
 
-Line and branch coverage of the LSU, its formal proofs, its synthesis,
-layout, equivalence and netlist simulation, and the joint test with
-Malvasia-WS (the core's ALU-busy condition with the LSU and an AXI memory in
-place of its LSU model) have not been run. The LSU's timing at 3.0 ns is
-therefore not known.
+Line and branch coverage of the LSU, its formal proofs, and the joint test
+with Malvasia-WS (the core's ALU-busy condition with the LSU and an AXI memory
+in place of its LSU model) have not been run. The LSU has not been laid out
+whole, so the wires between its units and a GDS of the whole block have not
+been made (Malvasia-LSU Synthesis and Layout Report, section 7).
 
 ### Known issues
 
-- No LSU test fails, and no target of the LSU specification is missed in simulation. Its timing at 3.0 ns has not been measured (see Not run).
+- No LSU test fails, and no target of the LSU specification is missed in simulation. The LSU meets 3.0 ns in synthesis and in the layout of each unit. The timing between the units rests on the synthesis estimate, because the block is laid out unit by unit. The line tracker and the AXI manager are laid out with a hold margin of 5 ps against the 20 ps of `syn/config.mk`, because at 20 ps hold repair stopped at its buffer cap and BC hold failed after route.
