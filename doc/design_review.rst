@@ -632,7 +632,9 @@ test that covers it.
        response transfer at the LSU port, so the AXI latency is 300 less the
        LSU's own cycles (294 from AR transfer to R, with the AR 4 cycles after
        the take and the response 2 cycles after the R).
-     - Open: the joint test with Malvasia-WS is not built yet
+     - ``joint_loads`` (both variants, seeds 1 and 2): every load takes
+       300 cycles at the port with an AXI latency of 294 cycles, and the ALU
+       is busy 85.4 to 85.6 % of cycles in variant B
    * - LSU-3
      - Load tag 7 with lanes inside window W0 waits in the input register.
        An APB write moves ``SMEM_BASE``, and the request is split with the
@@ -788,11 +790,12 @@ the test that covers it, or says that it was checked by reading only.
    * - The port matches the Malvasia-WS LSU port signal for signal, with tag
        reuse in the cycle after the response and both readies from
        registers.
-     - Reading only, until the joint test is built
+     - The joint tests (``joint_loads``, ``joint_barrier``,
+       ``joint_load_errors``), with the LSU in place of the core's LSU model
    * - The joint ALU-busy condition in variant B: an AXI latency of 294
        cycles from AR to R keeps about 32 of the 64 read entries busy, so the
        tags stay the only limit.
-     - Reading only, until the joint test is built
+     - ``joint_loads``: at most 32 reads outstanding on AXI
 
 4.4 Protocol Models
 -------------------
