@@ -1254,7 +1254,8 @@ Checker                        Assertions
                                ``a_offer_second``, ``a_offer_held``,
                                ``a_offer_two``, ``a_take_free``, ``a_take_two``,
                                ``a_lookup``, and the protocol rules
-                               ``a_take_offered`` and ``a_release_held``
+                               ``a_take_offered``, ``a_release_held`` and
+                               ``a_release_known``
 ``mws_writeback_checker``      ``a_alu_taken``, ``a_taken_arrive``,
                                ``a_result_kept``, ``a_held_shadow``,
                                ``a_lsu_ready``, ``a_write_value``,
@@ -1370,7 +1371,6 @@ Option                   Meaning
                          high.
 ``+axi_ready_pct=N``     Probability of each AXI ready with a random
                          latency, 80 % by default.
-``+raw_payload``         Passes don't-care payload bits unchanged.
 =======================  ==================================================
 
 Without ``+axi_latency`` the LSU latency knobs of section 3 set the AXI
@@ -1379,12 +1379,13 @@ and the response 2 cycles after the R), and at least 1. The request knobs put
 their backpressure on a gate in front of the LSU. A request that the LSU has
 seen keeps the gate open until its take, because valid must not fall.
 
-The core sends unknown values in lanes outside the mask and in the data of a
-load, and the LSU returns unknown values outside the load's mask and in its
-response payload while valid is low. Both specifications allow this, but the
-bound checkers of both blocks compare whole vectors and fail on it. The
-testbench therefore passes every don't-care bit as zero, and ``+raw_payload``
-shows the failures.
+The request and response payloads pass between the blocks unchanged. The core
+sends unknown values in lanes outside the mask and in the data of a load, and
+the LSU returns unknown values outside the load's mask and in its response
+payload while valid is low. Both specifications allow this. The bound checkers
+of both blocks judge only the defined bits (lanes in the mask, the data of a
+store, a payload while its valid is high), and an unknown value in one of
+those bits fails them.
 
 10.4 Tests
 ----------

@@ -77,9 +77,6 @@ module mws_tb_lsu_joint
   logic [     IMM_W-1:0] dut_req_imm;
   logic [     VEC_W-1:0] dut_req_addr;
   logic [     VEC_W-1:0] dut_req_data;
-  logic [LOAD_TAG_W-1:0] dut_rsp_tag;
-  logic [     VEC_W-1:0] dut_rsp_data;
-  logic                  dut_rsp_error;
 
   logic                  axi_awvalid;
   logic                  axi_awready;
@@ -132,9 +129,9 @@ module mws_tb_lsu_joint
       .lsu_req_data (dut_req_data),
       .lsu_rsp_valid(lsu_rsp_valid),
       .lsu_rsp_ready(lsu_rsp_ready),
-      .lsu_rsp_tag  (dut_rsp_tag),
-      .lsu_rsp_data (dut_rsp_data),
-      .lsu_rsp_error(dut_rsp_error),
+      .lsu_rsp_tag  (lsu_rsp_tag),
+      .lsu_rsp_data (lsu_rsp_data),
+      .lsu_rsp_error(lsu_rsp_error),
       .axi_awvalid  (axi_awvalid),
       .axi_awready  (axi_awready),
       .axi_awid     (axi_awid),
@@ -223,7 +220,6 @@ module mws_tb_lsu_joint
   // Settings
   // ---------------------------------------------------------------------------
   bit          window_on;
-  bit          raw_payload;
   bit          window_auto;
   bit          preload_on;
   int unsigned window_base;
@@ -310,7 +306,6 @@ module mws_tb_lsu_joint
     if (!$value$plusargs("smem_preload=%d", preload_on)) preload_on = window_on;
     if (!$value$plusargs("axi_latency=%d", axi_latency)) axi_latency = 0;
     if (!$value$plusargs("axi_ready_pct=%d", axi_ready_pct)) axi_ready_pct = 80;
-    raw_payload = $test$plusargs("raw_payload");
   end
 
   // The knobs give take-to-response latencies, and the AXI latency is what
@@ -471,32 +466,8 @@ module mws_tb_lsu_joint
   end
 
   // ---------------------------------------------------------------------------
-  // Don't-care payload
+  // Request port
   // ---------------------------------------------------------------------------
-  // The core sends unknown values in lanes outside the mask and in the data of
-  // a load, and the LSU returns unknown values outside the load's mask and
-  // while its response is not valid. Both specifications allow this, but the
-  // bound checkers of each block compare whole vectors and fail on it. Every
-  // don't-care bit is therefore passed as zero, and +raw_payload passes the
-  // ports through unchanged to show those failures.
-  logic [VEC_W-1:0]     lane_bits;
-  logic [VEC_W-1:0]     core_addr;
-  logic [VEC_W-1:0]     core_data;
-  logic [NUM_LANES-1:0] response_mask;
-  logic [VEC_W-1:0]     response_bits;
-  logic [NUM_LANES-1:0] load_mask [LOAD_TAGS];
-
-  always_comb begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      lane_bits[lane*LANE_W+:LANE_W]     = {LANE_W{lsu_req_mask[lane] || raw_payload}};
-      response_bits[lane*LANE_W+:LANE_W] = {LANE_W{response_mask[lane] || raw_payload}};
-    end
-  end
-
-  assign core_addr     = lsu_req_addr & lane_bits;
-  assign core_data     = lsu_req_store || raw_payload ? lsu_req_data & lane_bits : '0;
-  assign response_mask = lsu_rsp_valid ? load_mask[dut_rsp_tag] : '0;
-
   assign dut_req_valid = preloading ? preload_valid : lsu_req_valid && gate;
   assign dut_req_store = preloading ? 1'b1 : lsu_req_store;
   assign dut_req_tag   = preloading ? '0 : lsu_req_tag;
@@ -504,13 +475,9 @@ module mws_tb_lsu_joint
   assign dut_req_pc    = preloading ? '0 : lsu_req_pc;
   assign dut_req_mask  = preloading ? '1 : lsu_req_mask;
   assign dut_req_imm   = preloading ? '0 : lsu_req_imm;
-  assign dut_req_addr  = preloading ? preload_addr : core_addr;
-  assign dut_req_data  = preloading ? preload_data : core_data;
+  assign dut_req_addr  = preloading ? preload_addr : lsu_req_addr;
+  assign dut_req_data  = preloading ? preload_data : lsu_req_data;
   assign lsu_req_ready = !preloading && gate && dut_req_ready;
-
-  assign lsu_rsp_tag   = (lsu_rsp_valid || raw_payload) ? dut_rsp_tag : '0;
-  assign lsu_rsp_data  = dut_rsp_data & response_bits;
-  assign lsu_rsp_error = (lsu_rsp_valid || raw_payload) ? dut_rsp_error : 1'b0;
 
   // ---------------------------------------------------------------------------
   // Takes: expected AXI lines and load outcomes
@@ -618,7 +585,6 @@ module mws_tb_lsu_joint
     end else begin
       if (outstanding[lsu_req_tag]) fail($sformatf("load tag %0d taken while outstanding", lsu_req_tag));
       outstanding[lsu_req_tag]    = 1'b1;
-      load_mask[lsu_req_tag]      = lsu_req_mask;
       take_cycle[lsu_req_tag]     = cycle;
       global_load[lsu_req_tag]    = lines.size() > 0;
       expected_error[lsu_req_tag] = error;

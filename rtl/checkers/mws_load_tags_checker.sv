@@ -41,6 +41,7 @@ module mws_load_tags_checker
   logic       [LOAD_TAGS-1:0] held_q;
   load_info_t [LOAD_TAGS-1:0] load_q;
   logic       [LOAD_TAGS-1:0] taken;
+  logic       [LOAD_TAGS-1:0] released;
   logic       [NUM_SCHED-1:0] load;
   logic       [  COUNT_W-1:0] free_count;
 
@@ -52,6 +53,14 @@ module mws_load_tags_checker
         taken[issue.load_tag[s]] = 1'b1;
       end
     end
+
+    // Index by the release tag only while release is valid, because the tag is
+    // don't care otherwise
+    released = '0;
+    if (ldtag.release_valid) begin
+      released[ldtag.release_tag] = 1'b1;
+    end
+
     free_count = '0;
     for (int t = 0; t < LOAD_TAGS; t++) begin
       free_count = free_count + COUNT_W'(!held_q[t]);
@@ -62,7 +71,7 @@ module mws_load_tags_checker
     if (!rst_n) begin
       held_q <= '0;
     end else begin
-      held_q <= (held_q & ~(LOAD_TAGS'(ldtag.release_valid) << ldtag.release_tag)) | taken;
+      held_q <= (held_q & ~released) | taken;
     end
     for (int s = 0; s < NUM_SCHED; s++) begin
       if (load[s]) begin
@@ -90,6 +99,15 @@ module mws_load_tags_checker
   a_release_held :
   assert property (ldtag.release_valid |-> held_q[ldtag.release_tag])
   else $error("load response for tag %0d, which no load holds", ldtag.release_tag);
+
+  // The shadow skips a release whose valid is unknown, so that case fails here
+  a_release_known :
+  assert property (!$isunknown(
+      ldtag.release_valid
+  ) && (!ldtag.release_valid || !$isunknown(
+      ldtag.release_tag
+  )))
+  else $error("load release valid %b with tag %b", ldtag.release_valid, ldtag.release_tag);
 
   // ===========================================================================
   // Tags

@@ -30,6 +30,9 @@ module mws_writeback_checker
     input logic                                 lsu_rsp_error,
     input logic [ NUM_SCHED-1:0][    VEC_W-1:0] alu_rsp_data,
 
+    // Mask of the responding load
+    mws_ldtag_if.writeback ldtag,
+
     // Buffer state
     input logic [NUM_ENTRIES-1:0]                  waiting_q,
     input logic [  NUM_SCHED-1:0][   ALU_TAGS-1:0] alu_due,
@@ -225,6 +228,7 @@ module mws_writeback_checker
 
   logic [NUM_ENTRIES-1:0]                  held_q;
   logic [NUM_ENTRIES-1:0][      VEC_W-1:0] value_q;
+  logic [LSU_RESULTS-1:0][  NUM_LANES-1:0] lsu_lanes_q;
   logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] before_q;
   logic [NUM_ENTRIES-1:0][    COUNT_W-1:0] age_q;
   logic [NUM_ENTRIES-1:0]                  taken;
@@ -307,6 +311,7 @@ module mws_writeback_checker
     for (int k = 0; k < LSU_RESULTS; k++) begin
       if (taken[LSU_BASE+k]) begin
         value_q[LSU_BASE+k] <= lsu_rsp_data;
+        lsu_lanes_q[k]      <= ldtag.lookup_mask;
       end
     end
   end
@@ -340,11 +345,25 @@ module mws_writeback_checker
   else
     $error("LSU ready %0b with LSU entries %b held", lsu_rsp_ready, held_q[LSU_BASE+:LSU_RESULTS]);
 
+  // Load data outside the mask of its load is don't care and may be unknown,
+  // so an LSU entry is compared on the lanes of that mask only. ALU and SFU
+  // results are compared whole.
+  logic [NUM_ENTRIES-1:0][VEC_W-1:0] value_care;
+
+  always_comb begin
+    value_care = '1;
+    for (int k = 0; k < LSU_RESULTS; k++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        value_care[LSU_BASE+k][lane*LANE_W+:LANE_W] = {LANE_W{lsu_lanes_q[k][lane]}};
+      end
+    end
+  end
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_value
     for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_entry
       a_write_value :
       assert property (@(posedge clk) disable iff (!rst_n)
-          bank_grant[b][i] |-> wr_data[b] == value_q[i])
+          bank_grant[b][i] |-> ((wr_data[b] ^ value_q[i]) & value_care[i]) == '0)
       else $error("bank %0d write from entry %0d does not carry its result", b, i);
     end
   end

@@ -182,10 +182,19 @@ module mws_lsu_bank_sched_checker
   assert property (##1 pass.valid == selected_q)
   else $error("bank sched: pass valid does not follow the head one cycle later");
 
+  // Banks of lanes outside the pass are don't care and may be unknown
+  logic [NUM_LANES-1:0][BANK_W-1:0] pass_bank_care;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      pass_bank_care[lane] = {BANK_W{served_q[lane]}};
+    end
+  end
+
   a_pass_fields :
   assert property (selected_q |-> pass.rec.lanes == served_q && pass.rec.last == last_q
                    && pass.rec.tag == tag_q && pass.rec.store == store_q
-                   && pass.rec.lane_bank == lane_bank_q)
+                   && ((pass.rec.lane_bank ^ lane_bank_q) & pass_bank_care) == '0)
   else $error("bank sched: pass fields disagree with the selection");
 
   a_bank_en :

@@ -72,6 +72,45 @@ module mws_lsu_request_checker
   default disable iff (!rst_n || !rst_n_q);
 
   // ===========================================================================
+  // Meaningful bits
+  // ===========================================================================
+  // Addresses and store data of lanes outside the mask, and the data of a load,
+  // are don't care and may be unknown. Compares mask them off so that only an
+  // unknown or wrong value in a lane that is accessed fails.
+  function automatic lane_data_t lane_bits(lane_mask_t lanes);
+    lane_data_t bits;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      bits[lane] = {LANE_W{lanes[lane]}};
+    end
+    return bits;
+  endfunction
+
+  function automatic logic same_shared(shared_part_t actual, shared_part_t expected);
+    shared_part_t care;
+    care      = '1;
+    care.data = expected.store ? lane_bits(expected.lanes) : '0;
+    for (int i = 0; i < NUM_LANES; i++) begin
+      care.bank[i]      = {BANK_W{expected.lanes[i]}};
+      care.row[i]       = {ROW_W{expected.lanes[i]}};
+      care.same_bank[i] = expected.lanes[i] ? expected.lanes : '0;
+      care.same_word[i] = expected.lanes[i] ? expected.lanes : '0;
+    end
+    return ((actual ^ expected) & care) == '0;
+  endfunction
+
+  function automatic logic same_global(global_part_t actual, global_part_t expected);
+    global_part_t care;
+    care      = '1;
+    care.data = expected.store ? lane_bits(expected.lanes) : '0;
+    for (int i = 0; i < NUM_LANES; i++) begin
+      care.line[i]      = {LINE_W{expected.lanes[i]}};
+      care.word[i]      = {WORD_IDX_W{expected.lanes[i]}};
+      care.same_line[i] = expected.lanes[i] ? expected.lanes : '0;
+    end
+    return ((actual ^ expected) & care) == '0;
+  endfunction
+
+  // ===========================================================================
   // Reset
   // ===========================================================================
   a_reset_quiet :
@@ -110,6 +149,7 @@ module mws_lsu_request_checker
   lane_data_t                  addr_q;
   lane_data_t                  data_q;
   window_t                     window_q;
+  lane_data_t                  taken_bits;
 
   always_ff @(posedge clk) begin
     take_q   <= take;
@@ -122,10 +162,13 @@ module mws_lsu_request_checker
     window_q <= '{en: cfg.smem_en, base: cfg.smem_base};
   end
 
+  assign taken_bits = lane_bits(mask_q);
+
   a_take_loads :
   assert property (take_q |-> in_valid && in_store == store_q && in_tag == tag_q
-                   && in_mask == mask_q && in_imm == imm_q && in_addr == addr_q
-                   && in_data == data_q)
+                   && in_mask == mask_q && in_imm == imm_q
+                   && ((in_addr ^ addr_q) & taken_bits) == '0
+                   && (!store_q || ((in_data ^ data_q) & taken_bits) == '0))
   else $error("request: taken request not in the input register");
 
   a_window_copy :
@@ -237,11 +280,11 @@ module mws_lsu_request_checker
   else $error("request: part valid disagrees with the queue count");
 
   a_shared_first :
-  assert property (shared_push && shared_count == '0 |=> spart.part == $past(shared_new))
+  assert property (shared_push && shared_count == '0 |=> same_shared(spart.part, $past(shared_new)))
   else $error("request: shared part pushed into an empty queue is not the head");
 
   a_global_first :
-  assert property (global_push && global_count == '0 |=> gpart.part == $past(global_new))
+  assert property (global_push && global_count == '0 |=> same_global(gpart.part, $past(global_new)))
   else $error("request: global part pushed into an empty queue is not the head");
 
   a_shared_head_stable :

@@ -182,6 +182,17 @@ module mws_lsu_tracker_checker
   assert property (ar_load |-> !read_valid_q[ar_id] && ar_id == ref_lowest)
   else $error("tracker: read entry %0d taken, lowest free entry is %0d", ar_id, ref_lowest);
 
+  // Offsets of lanes outside the line are don't care and may be unknown
+  function automatic logic same_offsets(logic [NUM_LANES-1:0][WORD_IDX_W-1:0] actual,
+                                        logic [NUM_LANES-1:0][WORD_IDX_W-1:0] expected,
+                                        lane_mask_t lanes);
+    logic [NUM_LANES-1:0][WORD_IDX_W-1:0] care;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      care[lane] = {WORD_IDX_W{lanes[lane]}};
+    end
+    return ((actual ^ expected) & care) == '0;
+  endfunction
+
   a_alloc_written :
   assert property (ar_load |=> read_valid_q[$past(
       ar_id
@@ -199,10 +210,8 @@ module mws_lsu_tracker_checker
       ar_id
   )] == $past(
       line_rec.lanes
-  ) && read_offset_q[$past(
-      ar_id
-  )] == $past(
-      line_rec.offset
+  ) && same_offsets(
+      read_offset_q[$past(ar_id)], $past(line_rec.offset), $past(line_rec.lanes)
   ))
   else $error("tracker: read entry %0d not written with the line", $past(ar_id));
 
@@ -230,9 +239,9 @@ module mws_lsu_tracker_checker
   a_r_fill :
   assert property (fill_valid == r_valid && (!r_valid || (fill_tag == read_tag_q[r_id]
                                                           && fill_lanes == read_lanes_q[r_id]
-                                                          && fill_offset == read_offset_q[r_id]
-                                                          && fill_data == r_data
-                                                          && fill_error == r_error)))
+                                                          && same_offsets(
+      fill_offset, read_offset_q[r_id], read_lanes_q[r_id]
+  ) && fill_data == r_data && fill_error == r_error)))
   else $error("tracker: fill to the assembly differs from entry %0d", r_id);
 
   a_r_frees :
