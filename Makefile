@@ -336,11 +336,16 @@ gls: check-tools check-variant
 # -----------------------------------------------------------------------------
 # Formal: every proof of dv/formal, each task judged by its status file
 # -----------------------------------------------------------------------------
-# Proofs: collectors (opc), load tags (ldtag), result buffers and bank writes
-# (wb), fault queue (fq). formal-planted runs each proof on a scratch copy of
-# its unit with one planted fault and fails unless the proof fails.
-FORMAL_PROOFS ?= opc ldtag wb fq
-FORMAL_JOBS   ?= 4
+# Proofs of Malvasia-WS: collectors (opc), load tags (ldtag), result buffers
+# and bank writes (wb), fault queue (fq). Proofs of Malvasia-LSU: line tracker
+# and AXI manager (lsutrack), load assembly (lsuasm), bank scheduler
+# (lsusched). BLOCK picks the block as for the other targets. formal-planted
+# runs each proof on a scratch copy of its unit with a planted fault and fails
+# unless the proof fails.
+WS_FORMAL_PROOFS  := opc ldtag wb fq
+LSU_FORMAL_PROOFS := lsutrack lsuasm lsusched
+FORMAL_PROOFS     ?= $(if $(WS_ON),$(WS_FORMAL_PROOFS)) $(if $(LSU_ON),$(LSU_FORMAL_PROOFS))
+FORMAL_JOBS       ?= 4
 
 formal:
 	@command -v sby >/dev/null || { echo "missing sby"; exit 1; }
@@ -350,7 +355,8 @@ formal:
 formal-planted:
 	@command -v sby >/dev/null || { echo "missing sby"; exit 1; }
 	rm -rf $(BUILD)/formal/planted && mkdir -p $(BUILD)/formal
-	python3 dv/formal/run_proofs.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) --planted
+	python3 dv/formal/run_proofs.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) --planted \
+	  $(FORMAL_PROOFS)
 
 clean:
 	rm -rf $(BUILD)

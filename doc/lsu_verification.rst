@@ -343,12 +343,162 @@ core's model lane for lane.
 
 ``joint_loads`` measured 300 cycles from request transfer to response transfer
 for every global load with an AXI latency of 294 cycles, which settles review
-case LSU-2. The joint runs need the don't-care request and response bits
-driven as zero, because the request, bank scheduler and core load tag checkers
-fail on unknown bits that the specifications allow.
+case LSU-2. The request and response payloads pass unchanged, with unknown
+values in their don't-care bits, and the bound checkers judge only the bits
+that the specifications define.
 
-9. Not Run
-==========
+9. Formal Proofs
+================
+
+``make formal`` runs the SymbiYosys proofs of Malvasia-LSU beside those of
+Malvasia-WS, and ``make formal BLOCK=lsu`` runs them alone. Each task is one
+sby call and passes only when its status file reads PASS. A harness drives its
+units with free inputs, constrained only by the protocol of their interfaces,
+keeps a shadow model of what the units must do, and states each property as an
+immediate assertion. The same properties run as concurrent assertions in the
+bound checkers in every test. Each proof also has a cover task that reaches the
+cases named below.
+
+The units are built at full size from the package. To keep the solver time
+within CI, the harnesses use only part of each table, as the following table
+gives. The bank scheduler proof is a complete k-induction. The other two are
+bounded and hold only up to the stated depth from reset.
+
+=============  ==============================  =============================  ========================
+Proof          Units                           Part in use                    Engine
+=============  ==============================  =============================  ========================
+``lsutrack``   ``mws_lsu_tracker``,            read IDs 0 to 3, at most 4     BMC, depth 8 (yices)
+               ``mws_lsu_axi``                 unacknowledged writes
+``lsuasm``     ``mws_lsu_assembly``            tags 0 to 3, all 32 queue      BMC, depth 8 (yices)
+                                               slots
+``lsusched``   ``mws_lsu_bank_sched``          lanes 0 to 5, all 16 banks     k-induction, depth 1
+                                               and 512 rows                   (yices)
+=============  ==============================  =============================  ========================
+
+k-induction was tried on the line tracker and the load assembly with the
+shadow tied to the unit's registers. At full size the induction step had not
+closed after ten minutes with bitwuzla, and at the sizes above it had not
+closed after three minutes with yices. The bank scheduler step closes in
+seconds with six lanes and had not closed after two minutes with eight.
+
+9.1 Line Tracker and AXI Manager
+--------------------------------
+
+The two units are proved together at the AXI port. The subordinate is free, so
+R and B may come for any ID in any cycle, including stray ones. The shadow
+follows each read ID from its AR load to its AR transfer, to the first R that
+names it after that transfer, and to the cycle in which the tracker applies
+that R. It keeps the unacknowledged writes oldest first, each from its AW load
+to the B that answers it, and a B answers only a write whose AW transferred in
+an earlier cycle. One watched line (any line, fixed per proof) is followed
+through both.
+
+The proof shows the hazard rule for the watched line: no AR is loaded or
+transferred while a write of the line is unacknowledged, and no AW is loaded
+or transferred while a read of the line is loaded or sent and not yet
+answered. It shows read ID ownership: an ID is loaded only when free and
+transferred on AR only once per load, an R is taken exactly when its ID is
+outstanding, every other R and every unanswerable B is flagged as stray, and
+an ID is freed only in the cycle after the R that answered it. The valid bit
+of each read entry equals the shadow, so every outstanding read is freed
+exactly once. The covers reach a hazard stall of each kind, a stray R for an
+ID whose R is being applied, and a stray B while writes are outstanding.
+
+9.2 Load Assembly
+-----------------
+
+The core opens a load only on a free tag. Lines are issued only for an open
+load whose last line is not yet issued, at most 16 of them, an R comes only
+for a load with a line outstanding, and shared passes only for an open load
+whose shared part has not ended. The response port has free backpressure. The
+shadow keeps, for each load, its outstanding lines, its last-line flag and its
+shared-done flag, and marks the load done in the cycle in which the last of
+these completes. A done load is given a queue slot in the order zero-mask
+open, shared part, R.
+
+The proof shows that a response is valid exactly when a done load is waiting,
+that the response names a done load whose lines and shared part have all
+ended, and that its tag is free afterwards, so no load is answered twice.
+Every done load holds exactly one slot between head and tail, so it is
+answered within as many responses. The covers reach three completions in one
+cycle, a shared part and the last R of one load ending together, and a pop
+meeting pushes.
+
+9.3 Bank Scheduler
+------------------
+
+The queue head holds until it is popped, and its lane-pair matrices agree with
+its bank and row fields for active lanes. The shadow keeps the lanes served so
+far for the head and the lanes of its previous pass, read from the pass
+register. The proof shows that every pass serves at least one lane, only lanes
+of the head and none served before, and that the last pass leaves no lane of
+the head unserved, so every active lane is served exactly once. Each pass
+serves one whole row of every bank that still has lanes, and each lane it
+serves has a lane of its own bank in the previous pass. Lanes of one bank
+served in different passes are on different rows, so following the banks back
+from the last pass finds a bank with at least as many rows as the head took
+passes. The count itself is checked in simulation (``a_pass_rows``), because
+the solver does not prove it in reasonable time. The covers reach a head of
+six passes and one of six lanes in one pass.
+
+9.4 Checker Assertions
+----------------------
+
+The following table lists the concurrent assertions that carry these
+properties into every test.
+
+================================  =================================================
+Checker                           Assertions
+================================  =================================================
+``mws_lsu_axi_checker``           ``a_ar_hazard``, ``a_ar_sent_hazard``,
+                                  ``a_aw_hazard``, ``a_aw_sent_hazard``,
+                                  ``a_id_load_free``, ``a_id_sent_once``,
+                                  ``a_id_r_owned``, ``a_id_freed_once``,
+                                  ``a_id_issued``, ``a_b_owned``
+``mws_lsu_tracker_checker``       ``a_read_after_write``, ``a_write_after_read``,
+                                  ``a_r_frees``, ``a_entry_kept``
+``mws_lsu_assembly_checker``      ``a_rsp_parts_done``, ``a_done_queued``,
+                                  ``a_queued_done``, ``a_rsp_pushed``,
+                                  ``a_rsp_count``
+``mws_lsu_bank_sched_checker``    ``a_lane_once``, ``a_lane_all``, ``a_pass_rows``
+================================  =================================================
+
+9.5 Planted Faults
+------------------
+
+``make formal-planted`` applies each fault below to a scratch copy of its unit
+and runs the named proof on it, and fails unless every such proof fails. The
+induction of ``lsusched`` runs there as a bounded check of 12 cycles, and the
+two bounded proofs keep their depth. The following table gives the faults and
+their outcomes.
+
+==============  ==============================================  ============================
+Proof           Fault                                           Outcome
+==============  ==============================================  ============================
+``lsutrack``    A load line ignores the write queue in the      Fails at step 2, AR loaded
+                hazard check.                                   for the watched line while
+                                                                its write is unacknowledged.
+``lsutrack``    A repeated R is taken in the cycle after the    Fails at step 4, an R for
+                real one.                                       an answered ID is taken.
+``lsuasm``      A load completes before its shared part has     Fails at step 3, queue count
+                ended.                                          and pushed flag differ from
+                                                                the shadow.
+``lsusched``    Lanes on the word of the lowest lane wait for   Fails at step 2, a row is
+                a later pass.                                   split over two passes.
+==============  ==============================================  ============================
+
+9.6 Results
+-----------
+
+``make formal BLOCK=lsu FORMAL_JOBS=2`` passed all six tasks in 2 minutes 51
+seconds on the shared 8-core machine. The longest tasks were the load
+assembly BMC (132 s) and the line tracker BMC (100 s), and the bank scheduler
+induction took 44 s. A run on four jobs was not measured, and it cannot take
+less than the longest task. ``make formal-planted BLOCK=lsu`` caught all four
+faults, each in 18 s or less.
+
+10. Not Run
+===========
 
 The following checks of the requirements have not been run on Malvasia-LSU
-yet: formal proofs, synthesis, layout, equivalence of a netlist and netlist simulation.
+yet: synthesis, layout, equivalence of a netlist and netlist simulation.

@@ -37,6 +37,22 @@ PLANTED = [
     ("fq", "prove", "rtl/core/mws_fault_queue.sv",
      "assign pop              = fault.pop && (count != '0);",
      "assign pop              = fault.pop;"),
+    # A load line passes a write of its line
+    ("lsutrack", "prove", "rtl/lsu/core/mws_lsu_tracker.sv",
+     "assign hazard       = line.rec.store ? |read_match : |write_match;",
+     "assign hazard       = line.rec.store ? |read_match : 1'b0;"),
+    # A repeated R is taken in the cycle after the real one
+    ("lsutrack", "prove", "rtl/lsu/core/mws_lsu_axi.sv",
+     "assign r_accept   = r_take && axi.read_issued[rid] && !(r_valid_q && (r_id_q == rid));",
+     "assign r_accept   = r_take && axi.read_issued[rid];"),
+    # A load completes before its shared part has ended
+    ("lsuasm", "prove", "rtl/lsu/core/mws_lsu_assembly.sv",
+     "                            && shared_step;",
+     "                            ;"),
+    # Lanes on the word of the lowest lane wait for a later pass
+    ("lsusched", "prove", "rtl/lsu/core/mws_lsu_bank_sched.sv",
+     "assign served[lane]       = pending[lane] && (lowest[lane] || joins_lowest[lane]);",
+     "assign served[lane]       = pending[lane] && lowest[lane];"),
 ]
 
 
@@ -52,6 +68,34 @@ def tasks_of(sby_file):
     if not tasks:
         raise SystemExit(f"{sby_file}: no [tasks] section")
     return tasks
+
+
+def options_of(sby_file, task):
+    # Options that apply to one task, by its name or one of its tags
+    names = {task}
+    options = {}
+    section = None
+    for line in sby_file.read_text().splitlines():
+        line = line.strip()
+        if line.startswith("[") and line.endswith("]"):
+            section = line[1:-1]
+        elif section == "tasks" and line.split() and line.split()[0] == task:
+            names.update(line.split()[1:])
+        elif section == "options" and line and not line.startswith("#"):
+            scope, _, setting = line.rpartition(":")
+            if scope and scope.strip() not in names:
+                continue
+            words = setting.split()
+            if len(words) == 2:
+                options[words[0]] = words[1]
+    return options
+
+
+def kind_of(sby_file, task):
+    options = options_of(sby_file, task)
+    if options.get("mode") == "bmc":
+        return f"bounded, depth {options.get('depth', '20')}"
+    return options.get("mode", "")
 
 
 def run_task(sby_file, task, prefix):
@@ -72,8 +116,12 @@ def run_task(sby_file, task, prefix):
     return task, code, status, elapsed, log
 
 
+def planted_name(proof, task, source):
+    return f"{proof}_{task}_{Path(source).stem}"
+
+
 def plant(build, proof, task, source, text, replacement):
-    scratch = build / "planted" / f"{proof}_{task}"
+    scratch = build / "planted" / planted_name(proof, task, source)
     shutil.rmtree(scratch, ignore_errors=True)
     scratch.mkdir(parents=True)
     original = (ROOT / source).read_text()
@@ -89,7 +137,8 @@ def plant(build, proof, task, source, text, replacement):
     # Run an induction task as a deeper bounded check, so that the fault shows
     # as a counterexample trace rather than as a failed induction step
     depth = re.compile(r"^" + re.escape(task) + r": depth \d+$", re.MULTILINE)
-    if depth.search(sby_text):
+    prove = re.compile(r"^" + re.escape(task) + r": mode prove$", re.MULTILINE)
+    if depth.search(sby_text) and prove.search(sby_text):
         sby_text = depth.sub(f"{task}: depth {PLANTED_DEPTH}", sby_text)
         sby_text = re.sub(r"^" + re.escape(task) + r": mode prove$", f"{task}: mode bmc",
                           sby_text, flags=re.MULTILINE)
@@ -118,7 +167,7 @@ def main():
             if args.proofs and proof not in args.proofs:
                 continue
             sby_file = plant(build, proof, task, source, text, replacement)
-            prefix = (build / "planted" / f"{proof}_{task}" / proof).relative_to(ROOT)
+            prefix = (build / "planted" / planted_name(proof, task, source) / proof).relative_to(ROOT)
             jobs.append((proof, sby_file, task, prefix))
     else:
         for proof in args.proofs:
@@ -131,14 +180,16 @@ def main():
 
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_task, sby_file, task, prefix): proof
+        futures = {pool.submit(run_task, sby_file, task, prefix): (proof, sby_file)
                    for proof, sby_file, task, prefix in jobs}
         results = []
         for future in concurrent.futures.as_completed(futures):
             task, code, status, elapsed, log = future.result()
-            results.append((futures[future], task, code, status, elapsed, log))
+            proof, sby_file = futures[future]
+            kind = kind_of(ROOT / sby_file, task)
+            results.append((proof, task, kind, code, status, elapsed, log))
 
-    for proof, task, code, status, elapsed, log in sorted(results):
+    for proof, task, kind, code, status, elapsed, log in sorted(results):
         if args.planted:
             good = status == "FAIL" and code != 0
             verdict = "caught" if good else "MISSED"
@@ -146,7 +197,7 @@ def main():
             good = status == "PASS" and code == 0
             verdict = "ok" if good else "FAILED"
         failed += not good
-        print(f"{proof:8s} {task:10s} {status:8s} rc {code:<3d} {elapsed:7.1f} s  {verdict}"
+        print(f"{proof:8s} {task:10s} {kind:18s} {status:8s} rc {code:<3d} {elapsed:7.1f} s  {verdict}"
               f"  ({log.relative_to(ROOT)})")
 
     total = len(results)

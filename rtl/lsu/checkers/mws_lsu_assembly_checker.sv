@@ -27,6 +27,7 @@ module mws_lsu_assembly_checker
     // Line tracker
     input logic                        issue_valid,
     input logic       [LOAD_TAG_W-1:0] issue_tag,
+    input logic                        issue_last,
     input logic                        fill_valid,
     input logic       [LOAD_TAG_W-1:0] fill_tag,
     input lane_mask_t                  fill_lanes,
@@ -277,6 +278,57 @@ module mws_lsu_assembly_checker
   else $error("assembly: tag %0d still open after its response", $past(lsu_rsp_tag));
 
   // ===========================================================================
+  // Parts of each load
+  // ===========================================================================
+  // Kept from the part events alone: lines issued and not yet answered by an
+  // R, the last line issued, and the shared part ended.
+  logic [LOAD_TAGS-1:0][LINE_COUNT_W-1:0] ref_lines;
+  logic [LOAD_TAGS-1:0]                   ref_last;
+  logic [LOAD_TAGS-1:0]                   ref_shared;
+  logic [LOAD_TAGS-1:0]                   ref_parts_done;
+
+  always_ff @(posedge clk) begin
+    for (int tag = 0; tag < LOAD_TAGS; tag++) begin
+      if (open_valid && open_tag == LOAD_TAG_W'(tag) && ref_state[tag] == TAG_FREE) begin
+        ref_lines[tag]  <= '0;
+        ref_last[tag]   <= !open_has_global;
+        ref_shared[tag] <= !open_has_shared;
+      end else begin
+        ref_lines[tag] <= ref_lines[tag] + LINE_COUNT_W'(issue_valid && issue_tag == LOAD_TAG_W'(tag))
+                          - LINE_COUNT_W'(fill_valid && fill_tag == LOAD_TAG_W'(tag));
+        if (issue_valid && issue_tag == LOAD_TAG_W'(tag) && issue_last) begin
+          ref_last[tag] <= 1'b1;
+        end
+        if (sfill_valid && sfill_tag == LOAD_TAG_W'(tag) && sfill_last) begin
+          ref_shared[tag] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int tag = 0; tag < LOAD_TAGS; tag++) begin
+      ref_parts_done[tag] = ref_lines[tag] == '0 && ref_last[tag] && ref_shared[tag];
+    end
+  end
+
+  a_rsp_parts_done :
+  assert property (lsu_rsp_valid |-> ref_parts_done[lsu_rsp_tag])
+  else $error("assembly: response for tag %0d with a line or its shared part outstanding",
+              lsu_rsp_tag);
+
+  for (genvar tag = 0; tag < LOAD_TAGS; tag++) begin : g_parts
+    a_done_queued :
+    assert property (ref_state[tag] != TAG_FREE && ref_parts_done[tag] |->
+                     ref_state[tag] == TAG_QUEUED)
+    else $error("assembly: tag %0d has every part done and is not queued", tag);
+
+    a_queued_done :
+    assert property (ref_state[tag] == TAG_QUEUED |-> ref_parts_done[tag])
+    else $error("assembly: tag %0d queued with a part outstanding", tag);
+  end
+
+  // ===========================================================================
   // Reset and busy flag
   // ===========================================================================
   // Checked in reset, so not disabled by it
@@ -303,6 +355,7 @@ bind mws_lsu_assembly mws_lsu_assembly_checker u_assembly_checker (
     .sfill_last     (sfill.last),
     .issue_valid    (gfill.issue_valid),
     .issue_tag      (gfill.issue_tag),
+    .issue_last     (gfill.issue_last),
     .fill_valid     (gfill.fill_valid),
     .fill_tag       (gfill.fill_tag),
     .fill_lanes     (gfill.fill_lanes),

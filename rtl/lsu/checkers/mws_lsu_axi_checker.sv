@@ -310,6 +310,136 @@ module mws_lsu_axi_checker
   else $error("axi: stray B flag wrong");
 
   // ===========================================================================
+  // Read ID ownership and line hazards at the port
+  // ===========================================================================
+  // The reference follows each read ID from its AR load to the R that answers
+  // it and the cycle in which the tracker applies that R, and keeps the
+  // unacknowledged writes oldest first. A B answers the oldest write whose AW
+  // transferred in an earlier cycle.
+  typedef enum logic [1:0] {
+    READ_FREE,
+    READ_LOADED,
+    READ_SENT,
+    READ_ANSWERED
+  } read_state_e;
+
+  read_state_e [ READ_ENTRIES-1:0]              ref_read_state;
+  logic        [ READ_ENTRIES-1:0][LINE_W-1:0] ref_read_line;
+  logic        [WRITE_ENTRIES-1:0][LINE_W-1:0] ref_write_line;
+  int                                           ref_write_count;
+  int                                           ref_write_sent;
+  logic                                         ref_r_answer;
+  logic                                         ref_b_answer;
+  logic        [ READ_ENTRIES-1:0]              ref_issued;
+
+  assign ref_r_answer = r_xfer && ref_read_state[READ_ID_W'(axi_rid)] == READ_SENT;
+  assign ref_b_answer = b_xfer && axi_bid == WRITE_ID && ref_write_sent != 0;
+
+  always_comb begin
+    for (int id = 0; id < READ_ENTRIES; id++) begin
+      ref_issued[id] = ref_read_state[id] == READ_SENT || ref_read_state[id] == READ_ANSWERED;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int id = 0; id < READ_ENTRIES; id++) begin
+      if (!rst_n) begin
+        ref_read_state[id] <= READ_FREE;
+      end else if (ar_load && ar_id == READ_ID_W'(id)) begin
+        ref_read_state[id] <= READ_LOADED;
+        ref_read_line[id]  <= ar_line;
+      end else if (ar_xfer && READ_ID_W'(axi_arid) == READ_ID_W'(id)) begin
+        ref_read_state[id] <= READ_SENT;
+      end else if (ref_r_answer && READ_ID_W'(axi_rid) == READ_ID_W'(id)) begin
+        ref_read_state[id] <= READ_ANSWERED;
+      end else if (r_valid && r_id == READ_ID_W'(id)) begin
+        ref_read_state[id] <= READ_FREE;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [WRITE_ENTRIES-1:0][LINE_W-1:0] kept;
+    int                                   kept_count;
+    if (!rst_n) begin
+      ref_write_count <= 0;
+      ref_write_sent  <= 0;
+    end else begin
+      kept       = ref_b_answer ? ref_write_line >> LINE_W : ref_write_line;
+      kept_count = ref_write_count - int'(ref_b_answer);
+      if (aw_load && kept_count < WRITE_ENTRIES) begin
+        kept[kept_count] = aw_line;
+      end
+      ref_write_line  <= kept;
+      ref_write_count <= kept_count + int'(aw_load);
+      ref_write_sent  <= ref_write_sent + int'(aw_xfer) - int'(ref_b_answer);
+    end
+  end
+
+  function automatic logic read_holds(logic [LINE_W-1:0] line);
+    for (int id = 0; id < READ_ENTRIES; id++) begin
+      if ((ref_read_state[id] == READ_LOADED || ref_read_state[id] == READ_SENT)
+          && ref_read_line[id] == line) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic write_holds(logic [LINE_W-1:0] line);
+    for (int k = 0; k < WRITE_ENTRIES; k++) begin
+      if (k < ref_write_count && ref_write_line[k] == line) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  a_id_load_free :
+  assert property (disable iff (!rst_n || !rst_n_q) ar_load |-> ref_read_state[ar_id] == READ_FREE)
+  else $error("axi: read ID %0d loaded while it is still in use", ar_id);
+
+  a_id_sent_once :
+  assert property (disable iff (!rst_n || !rst_n_q) ar_xfer |->
+                   ref_read_state[READ_ID_W'(axi_arid)] == READ_LOADED)
+  else $error("axi: AR for read ID %0d, which is outstanding or not loaded", axi_arid);
+
+  a_id_r_owned :
+  assert property (disable iff (!rst_n || !rst_n_q) r_stray == (r_xfer && !ref_r_answer))
+  else $error("axi: R for ID %0d taken %0b, outstanding %0b", axi_rid, !r_stray, ref_r_answer);
+
+  a_id_freed_once :
+  assert property (disable iff (!rst_n || !rst_n_q) r_valid |->
+                   ref_read_state[r_id] == READ_ANSWERED)
+  else $error("axi: read ID %0d freed without one R answering it", r_id);
+
+  a_id_issued :
+  assert property (disable iff (!rst_n || !rst_n_q) read_issued == ref_issued)
+  else $error("axi: issued read IDs disagree with the transfers");
+
+  a_b_owned :
+  assert property (disable iff (!rst_n || !rst_n_q) b_stray == (b_xfer && !ref_b_answer))
+  else $error("axi: B taken %0b with %0d writes sent and unanswered", !b_stray, ref_write_sent);
+
+  a_ar_hazard :
+  assert property (disable iff (!rst_n || !rst_n_q) ar_load |-> !write_holds(ar_line))
+  else $error("axi: AR loaded for line %h with an unacknowledged write", ar_line);
+
+  a_ar_sent_hazard :
+  assert property (disable iff (!rst_n || !rst_n_q) ar_xfer |->
+                   !write_holds(axi_araddr[AXI_ADDR_W-1:6]))
+  else $error("axi: AR sent for line %h with an unacknowledged write", axi_araddr[AXI_ADDR_W-1:6]);
+
+  a_aw_hazard :
+  assert property (disable iff (!rst_n || !rst_n_q) aw_load |-> !read_holds(aw_line))
+  else $error("axi: AW loaded for line %h with an outstanding read", aw_line);
+
+  a_aw_sent_hazard :
+  assert property (disable iff (!rst_n || !rst_n_q) aw_xfer |->
+                   !read_holds(axi_awaddr[AXI_ADDR_W-1:6]))
+  else $error("axi: AW sent for line %h with an outstanding read", axi_awaddr[AXI_ADDR_W-1:6]);
+
+  // ===========================================================================
   // Events
   // ===========================================================================
   a_busy :

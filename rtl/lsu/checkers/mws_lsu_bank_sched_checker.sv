@@ -176,6 +176,74 @@ module mws_lsu_bank_sched_checker
   else $error("bank sched: more than %0d passes for one instruction", NUM_LANES);
 
   // ===========================================================================
+  // Lanes served and pass count
+  // ===========================================================================
+  // Every head lane is served by exactly one pass, and a head takes no more
+  // passes than the distinct rows of its busiest bank. Checked on the pass
+  // register against the head as it stood at selection.
+  function automatic logic [PASS_COUNT_W-1:0] worst_rows(
+      lane_mask_t lanes, logic [NUM_LANES-1:0][BANK_W-1:0] bank,
+      logic [NUM_LANES-1:0][ROW_W-1:0] row);
+    lane_mask_t              first_of_word;
+    logic [PASS_COUNT_W-1:0] rows;
+    logic [PASS_COUNT_W-1:0] worst;
+    for (int i = 0; i < NUM_LANES; i++) begin
+      first_of_word[i] = lanes[i];
+      for (int j = 0; j < i; j++) begin
+        if (lanes[j] && bank[j] == bank[i] && row[j] == row[i]) begin
+          first_of_word[i] = 1'b0;
+        end
+      end
+    end
+    worst = '0;
+    for (int b = 0; b < SMEM_BANKS; b++) begin
+      rows = '0;
+      for (int i = 0; i < NUM_LANES; i++) begin
+        rows = rows + PASS_COUNT_W'(first_of_word[i] && bank[i] == BANK_W'(b));
+      end
+      if (rows > worst) begin
+        worst = rows;
+      end
+    end
+    return worst;
+  endfunction
+
+  lane_mask_t              head_lanes_q;
+  logic [PASS_COUNT_W-1:0] head_worst_q;
+  lane_mask_t              done_lanes;
+  logic [PASS_COUNT_W-1:0] done_passes;
+
+  always_ff @(posedge clk) begin
+    head_lanes_q <= spart.part.lanes;
+    head_worst_q <= worst_rows(spart.part.lanes, spart.part.bank, spart.part.row);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_lanes  <= '0;
+      done_passes <= '0;
+    end else if (pass.valid) begin
+      done_lanes  <= pass.rec.last ? '0 : done_lanes | pass.rec.lanes;
+      done_passes <= pass.rec.last ? '0 : done_passes + 1'b1;
+    end
+  end
+
+  a_lane_once :
+  assert property (pass.valid |-> pass.rec.lanes != '0 && (pass.rec.lanes & ~head_lanes_q) == '0
+                   && (pass.rec.lanes & done_lanes) == '0)
+  else $error("bank sched: pass serves lanes %h, already served %h", pass.rec.lanes, done_lanes);
+
+  a_lane_all :
+  assert property (pass.valid && pass.rec.last |-> (done_lanes | pass.rec.lanes) == head_lanes_q)
+  else $error("bank sched: last pass leaves lanes %h unserved",
+              head_lanes_q & ~(done_lanes | pass.rec.lanes));
+
+  a_pass_rows :
+  assert property (pass.valid |-> done_passes < head_worst_q)
+  else $error("bank sched: pass %0d for a head whose busiest bank has %0d rows", done_passes + 1,
+              head_worst_q);
+
+  // ===========================================================================
   // Pass register
   // ===========================================================================
   a_pass_valid :
