@@ -200,12 +200,13 @@ A pending warp becomes a promotion candidate when its head no longer waits on
 a long producer and it is not at a barrier. Each scheduler promotes up to two
 candidates per cycle. The classes are ranked as follows:
 
-1. Wake candidates in their first 4 cycles as candidates, longest-waiting
+1. The overdue candidate, which is the aged candidate that has waited longest.
+2. Wake candidates in their first 4 cycles as candidates, longest-waiting
    first.
-2. Aged candidates, which have waited 64 cycles as candidates,
+3. Other aged candidates, which have waited 64 cycles as candidates,
    longest-waiting first.
-3. Other wake candidates, oldest first.
-4. Barrier-release and launch candidates, oldest first.
+4. Other wake candidates, oldest first.
+5. Barrier-release and launch candidates, oldest first.
 
 A warp is a wake candidate only when a long-latency write made it a
 candidate. One bit per warp records, while the warp is not a candidate,
@@ -235,21 +236,34 @@ warp woken by its last write before the head arrives, which is the write its
 head reads or a later one.
 
 Each candidate has a saturating count of its cycles as a candidate, which
-places it in the first two classes. The longest-waiting order comes from one
-register per pair of warps of the scheduler. It records which of the two
+places it in the wake and aged classes. The longest-waiting order comes from
+one register per pair of warps of the scheduler. It records which of the two
 became a candidate first, and takes launch age when both become candidates in
 the same cycle. Ranks and pair order are formed from registers alone, so the
 candidate bits, which arrive late from the scoreboard, only gate one matrix
 ahead of the counting trees that find the first and second candidate.
+
+Which aged warp is overdue depends on those late candidate bits, so the
+overdue class is not a rank of its own. The matrix leaves every pair of a
+fresh wake warp and an aged warp unordered, and two ORs over the candidate
+bits, one for each of these classes, run beside the counting trees. A fresh
+wake candidate counts one more candidate ahead of it while any aged candidate
+waits. An aged candidate with no aged candidate ahead is the overdue one and
+goes first, and any other aged candidate loses its second place to a waiting
+fresh wake candidate. This adds one gate level after the counting trees.
 
 The SFU and LSU result buffers each write at most one entry per cycle, so at
 most two warps wake per cycle and both can be promoted at once. A warp woken
 by a write in cycle *t* is selectable by cycle *t* + 4 when a slot is free for
 it, because in its first cycles as a candidate only warps woken before it rank
 ahead. The aged class keeps a stream of older wake candidates from holding
-launched and released warps out of the active pool. A free slot goes to an
-aged candidate unless a warp woken in the previous 4 cycles wants it, and the
-aged candidate that has waited longest is served first.
+launched and released warps out of the active pool. The overdue candidate
+takes the first free slot in every cycle, even from a warp woken in the
+previous 4 cycles, so aged candidates enter the active pool in the order they
+aged and none waits behind a stream of wakes. A fresh wake candidate that
+meets it needs a second free slot in that cycle or waits for a later one. The
+wake bound counts the overdue candidate among those ranked ahead
+(Malvasia-WS Interface Specification, section 9.4).
 
 6.2 Selection
 -------------
@@ -284,18 +298,18 @@ collector is busy.
 At most two collectors per scheduler take SFU places and at most two take LSU
 places. A collector takes a place while it holds an instruction of that pipe
 or a held follower behind one. A third rule caps at three the collectors that
-hold places of pipes whose request port refused a request in the previous
-cycle. Two registered bits, one per pipe, feed the cap from the ports, so it
-stays off the select loop, and a pipe that takes its requests keeps both of
-its places. The pipe a follower waits behind comes from one
-bit per warp that records whether its last SFU or LSU instruction went to the
-SFU. One bit suffices, because a warp that can be selected has at most one SFU
-or LSU instruction in a collector. With these rules, a busy SFU or LSU ties up
-at most two collectors per scheduler, and exhausted tags hold back none. A
-stalled LSU beside a busy SFU gets no fourth collector, so one collector of
-each scheduler keeps turning over for ALU work. One collector serves six ALU
-warps only about every 18 cycles, so the issue bound counts a cycle without a
-free collector as saturated, as it counts a stalled pipe.
+take a place of either pipe, counting a collector that takes both once. The
+cap holds in every cycle and reads only the place bits of the collectors, so
+it needs nothing from the request ports. The pipe a follower waits behind
+comes from one bit per warp that records whether its last SFU or LSU
+instruction went to the SFU. One bit suffices, because a warp that can be
+selected has at most one SFU or LSU instruction in a collector. With these
+rules, a busy SFU or LSU ties up at most two collectors per scheduler, and
+exhausted tags hold back none. The two pipes together never hold a fourth
+collector, so one collector of each scheduler keeps turning over for ALU work.
+One collector serves six ALU warps only about every 18 cycles, so the issue
+bound counts a cycle without a free collector as saturated, as it counts a
+stalled pipe.
 
 The longest-waiting starving warp of each scheduler has the resources it lacks
 reserved from the next cycle. A quota place is reserved whenever the warp
@@ -480,9 +494,13 @@ the Malvasia-WS requirements.
   SFU instruction while that instruction is still in a collector, which would
   otherwise cost the warp 3 cycles. It matters most with 4 warps per scheduler.
   The follower takes a quota place of the pipe it waits behind, so a stalled
-  SFU or LSU never ties up more than two collectors of a scheduler, and two
-  stalled pipes get no fourth one.
+  SFU or LSU never ties up more than two collectors of a scheduler.
+* SFU and LSU work holds at most three collectors of a scheduler in any
+  cycle, whether or not the pipes take their requests.
 * A woken warp is selectable within 4 cycles of its write when a slot is free.
+* The aged candidate that has waited longest takes the first free slot of
+  its scheduler in every cycle, so aged candidates are promoted in the order
+  they aged.
 * A ready active warp waits at most 16 cycles unless its pipe or the
   collectors of its scheduler are saturated.
 

@@ -900,17 +900,26 @@ judged as for any other warp.
 Each scheduler promotes up to two candidates per cycle into free active slots,
 in this order:
 
-1. Wake candidates in their first 4 cycles as candidates, longest-waiting
+1. The overdue candidate, which is the longest-waiting aged candidate of the
+   scheduler. A scheduler has at most one overdue candidate in a cycle.
+2. Wake candidates in their first 4 cycles as candidates, longest-waiting
    first.
-2. Aged candidates, which have been candidates for 64 cycles or more,
-   longest-waiting first.
-3. Other wake candidates, oldest first.
-4. Barrier-release and launch candidates, oldest first.
+3. Other aged candidates, longest-waiting first.
+4. Other wake candidates, oldest first.
+5. Barrier-release and launch candidates, oldest first.
 
-Longest-waiting means the most consecutive cycles as a candidate, and the
-oldest on a tie. Oldest means earliest launched. A launched warp skips the
-pending pool only when a slot is free and no candidate is waiting (section
+An aged candidate has been a candidate for 64 cycles or more, which means that
+it is a candidate in the current cycle and was one in each of the 64 cycles
+before it. Longest-waiting means the most consecutive cycles as a candidate,
+and the oldest on a tie. Oldest means earliest launched. A launched warp skips
+the pending pool only when a slot is free and no candidate is waiting (section
 7.1).
+
+A slot is free for promotion in cycle *t* when fewer than 8 warps of the
+scheduler hold an active slot in cycle *t* (``warp_active``, section 14). A
+slot left in cycle *t* counts as free from cycle *t* + 1. A candidate promoted
+in cycle *t* holds its active slot from cycle *t* + 1. When exactly one slot is
+free, only the first candidate in the order above is promoted.
 
 9.2 Readiness
 -------------
@@ -939,17 +948,14 @@ of one, and an LSU place when it is a load or store or a follower of one. A
 place of a pipe is available to it when both of these hold:
 
 * Fewer than 2 collectors of the scheduler take a place of that pipe.
-* Fewer than 3 collectors of the scheduler take a counted place. A place of
-  the SFU or the LSU is counted in a cycle when the request port of that pipe
-  showed valid high and ready low in the previous cycle.
+* Fewer than 3 collectors of the scheduler take a place of the SFU or of the
+  LSU. A collector that takes both places counts once.
 
-A stalled SFU or LSU therefore holds at most 2 collectors per scheduler, and a
-pipe that takes its requests keeps both of its places. While both pipes refuse
-requests, they get no more than 3 places between them, so a collector of the
-scheduler is left for other instructions. Places taken while a pipe still
-took its requests stay with their instructions when it stalls, so the two
-pipes can still hold all 4 collectors of a scheduler for a while. The issue
-bound counts such cycles as saturated (section 9.4).
+Both conditions hold in every cycle, whatever the state of the pipes. No more
+than 3 collectors of a scheduler therefore hold SFU or LSU instructions, or
+held followers of them, in any cycle, and a collector of the scheduler is
+always left for other instructions. Each pipe holds at most 2 collectors per
+scheduler.
 
 A warp whose head is bound for a collector and that still has an older SFU or
 LSU instruction in a collector waits behind it, and is not dependency-ready,
@@ -1055,12 +1061,24 @@ The following bounds hold and are checked by assertions:
   its scheduler is free for it. A slot is free for it when, in one of the
   cycles *t* + 1 to *t* + 3, the free slots of the scheduler outnumber the
   candidates ranked ahead of it and at most one candidate ranks ahead. In
-  those cycles only wake candidates that became candidates up to 3 cycles
-  earlier, and older wake candidates that became candidates in the same
-  cycle, rank ahead of it (section 9.1). For a warp without a head, the
-  bound runs from the last load or SFU write of the warp before its head
-  arrives, whichever result its head reads, because each such write restarts
-  it (section 9.1).
+  those cycles only the overdue candidate, wake candidates that became
+  candidates up to 3 cycles earlier, and older wake candidates that became
+  candidates in the same cycle, rank ahead of it (section 9.1). For a warp
+  without a head, the bound runs from the last load or SFU write of the warp
+  before its head arrives, whichever result its head reads, because each such
+  write restarts it (section 9.1).
+* In every cycle in which a slot of a scheduler is free for promotion and the
+  scheduler has an aged candidate, its overdue candidate is promoted in that
+  cycle and holds an active slot from the next cycle (section 9.1).
+
+Aged candidates are therefore promoted in the order in which they aged, at
+least one in each cycle in which a slot of their scheduler is free. A
+candidate that has aged, and stays a candidate without a restart (section
+9.1), is promoted no later than in the (*n* + 1)-th cycle with a free slot of
+its scheduler, counted from the cycle in which it aged. Here *n* is the number
+of aged candidates ranked ahead of it in that cycle, which aged before it or
+in the same cycle and are older. It is smaller than the number of pending
+warps of the scheduler.
 
 The first two bounds hold when ``CTRL.ISSUE_EN`` stays 1 and neither the pipe
 of the head instruction nor, for an instruction bound for a collector, the

@@ -47,8 +47,6 @@ module mws_issue_checker
     input logic                      alu_saturated,
     input logic                      sfu_saturated,
     input logic                      lsu_saturated,
-    input logic                      sfu_saturated_q,
-    input logic                      lsu_saturated_q,
 
     input logic                   issue_valid,
     input logic   [   WARP_W-1:0] issue_warp,
@@ -165,14 +163,18 @@ module mws_issue_checker
   ) < COLL_LSU_QUOTA)
   else $error("issue %0d: LSU quota exceeded", SCHED);
 
-  // Places of pipes that refused a request last cycle leave a collector free
+  // A collector holding both places counts once
   a_long_cap :
   assert property (issue_to_coll && (issue_entry.pipe == PIPE_SFU || issue_entry.pipe == PIPE_LSU ||
                                      (pick & warp_long) != '0)
                    |-> $countones(
-      (sfu_place & {COLL_PER_SCHED{sfu_saturated_q}}) | (lsu_place & {COLL_PER_SCHED{lsu_saturated_q}})
+      sfu_place | lsu_place
   ) < COLL_LONG_QUOTA)
   else $error("issue %0d: SFU and LSU places exceed the cap", SCHED);
+
+  a_long_places :
+  assert property ($countones(sfu_place | lsu_place) <= COLL_LONG_QUOTA)
+  else $error("issue %0d: every collector takes an SFU or LSU place", SCHED);
 
   a_load_tag :
   assert property (issue_to_coll && issue_entry.iclass == CLASS_LOAD |-> tag_avail)

@@ -96,21 +96,49 @@ module mws_pool_checker
 
   assign woken = candidate & ((staying_q & woken_q) | (~staying_q & long_only_q & ~fetched_free));
 
-  // Classes in order: fresh wake, aged, wake, the rest
-  function automatic logic [1:0] class_of(input int unsigned w);
-    if (woken[w] && waited[w] < time_t'(WAKE_CYCLES)) return 2'd0;
-    if (waited[w] >= time_t'(PROMOTE_AGE_LIMIT)) return 2'd1;
-    if (woken[w]) return 2'd2;
-    return 2'd3;
+  // ---------------------------------------------------------------------------
+  // Overdue candidate
+  // ---------------------------------------------------------------------------
+  logic [NUM_WARPS-1:0] aged;
+  logic [NUM_WARPS-1:0] overdue;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_WARPS; i++) begin
+      aged[i] = candidate[i] && waited[i] >= time_t'(PROMOTE_AGE_LIMIT);
+    end
+    for (int unsigned i = 0; i < NUM_WARPS; i++) begin
+      overdue[i] = aged[i];
+      for (int unsigned j = 0; j < NUM_WARPS; j++) begin
+        if (j != i && aged[j] && (waited[j] > waited[i] || (waited[j] == waited[i] && older[j][i])))
+        begin
+          overdue[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Classes in order: overdue, fresh wake, aged, wake, the rest
+  localparam logic [2:0] CLASS_OVERDUE = 3'd0;
+  localparam logic [2:0] CLASS_FRESH = 3'd1;
+  localparam logic [2:0] CLASS_AGED = 3'd2;
+  localparam logic [2:0] CLASS_WAKE = 3'd3;
+  localparam logic [2:0] CLASS_OTHER = 3'd4;
+
+  function automatic logic [2:0] class_of(input int unsigned w);
+    if (overdue[w]) return CLASS_OVERDUE;
+    if (woken[w] && waited[w] < time_t'(WAKE_CYCLES)) return CLASS_FRESH;
+    if (waited[w] >= time_t'(PROMOTE_AGE_LIMIT)) return CLASS_AGED;
+    if (woken[w]) return CLASS_WAKE;
+    return CLASS_OTHER;
   endfunction
 
   function automatic logic ranks_ahead(input int unsigned j, input int unsigned i);
-    logic [1:0] class_j;
-    logic [1:0] class_i;
+    logic [2:0] class_j;
+    logic [2:0] class_i;
     class_j = class_of(j);
     class_i = class_of(i);
     if (class_j != class_i) return class_j < class_i;
-    if (class_j <= 2'd1 && waited[j] != waited[i]) return waited[j] > waited[i];
+    if (class_j <= CLASS_AGED && waited[j] != waited[i]) return waited[j] > waited[i];
     return older[j][i];
   endfunction
 
@@ -128,19 +156,21 @@ module mws_pool_checker
   logic               direct_due;
   logic               wake_over_aged;
   logic               aged_by_wait;
+  logic               overdue_over_wake;
   logic               wake_missed;
 
   always_comb begin
-    active_count    = '0;
-    promote_count   = '0;
-    candidate_count = '0;
-    order_violation = 1'b0;
-    age_conflict    = 1'b0;
-    foreign_warp    = 1'b0;
-    bad_promotion   = 1'b0;
-    launch_owned    = 1'b0;
-    wake_over_aged  = 1'b0;
-    aged_by_wait    = 1'b0;
+    active_count      = '0;
+    promote_count     = '0;
+    candidate_count   = '0;
+    order_violation   = 1'b0;
+    age_conflict      = 1'b0;
+    foreign_warp      = 1'b0;
+    bad_promotion     = 1'b0;
+    launch_owned      = 1'b0;
+    wake_over_aged    = 1'b0;
+    aged_by_wait      = 1'b0;
+    overdue_over_wake = 1'b0;
     for (int unsigned i = 0; i < NUM_WARPS; i++) begin
       active_count    = active_count + COUNT_W'(active[i]);
       promote_count   = promote_count + COUNT_W'(promote[i]);
@@ -157,10 +187,13 @@ module mws_pool_checker
         end
         if (promote[i] && candidate[j] && !promote[j]) begin
           if (ranks_ahead(j, i)) order_violation = 1'b1;
-          if (class_of(j) == 2'd1) begin
-            if (class_of(i) == 2'd0) wake_over_aged = 1'b1;
-            if (class_of(i) == 2'd1 && older[j][i]) aged_by_wait = 1'b1;
+          if (class_of(j) == CLASS_AGED) begin
+            if (class_of(i) == CLASS_FRESH) wake_over_aged = 1'b1;
+            if (class_of(i) <= CLASS_AGED && class_of(i) != CLASS_FRESH && older[j][i]) begin
+              aged_by_wait = 1'b1;
+            end
           end
+          if (class_of(j) == CLASS_FRESH && class_of(i) == CLASS_OVERDUE) overdue_over_wake = 1'b1;
         end
       end
     end
@@ -251,6 +284,15 @@ module mws_pool_checker
   assert property (!wake_missed)
   else $error("wake candidate left pending with a slot free for it");
 
+  // A free slot in cycle t goes to the overdue candidate, active from t + 1
+  a_overdue_bound :
+  assert property (active_count < COUNT_W'(ACTIVE_SLOTS) && aged != '0 |-> (promote & overdue) != '0)
+  else $error("overdue candidate left pending with a slot free");
+
+  a_overdue_onehot :
+  assert property ($onehot0(overdue))
+  else $error("more than one overdue candidate");
+
   a_promote_legal :
   assert property (!bad_promotion)
   else $error("promotion of a warp that is not a candidate");
@@ -288,6 +330,9 @@ module mws_pool_checker
 
   c_aged_by_wait :
   cover property (aged_by_wait);
+
+  c_overdue_over_wake :
+  cover property (overdue_over_wake);
 
   a_outputs_known :
   assert property (!$isunknown({active, demote, candidate}))

@@ -48,12 +48,12 @@ module mws_issue_sched
     input logic [   LOCAL_WARPS-1:0] tag_holder,
 
     // Pipe request ports showing valid high and ready low
-    // The ALU flag is read only by the bound checker
+    // Read only by the bound checker
     /* verilator lint_off UNUSEDSIGNAL */
     input logic alu_saturated,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic sfu_saturated,
     input logic lsu_saturated,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Issue
     output logic                                   issue_valid,
@@ -110,8 +110,6 @@ module mws_issue_sched
   logic     [   LOCAL_WARPS-1:0]             long_sfu_q;
   logic     [COLL_PER_SCHED-1:0]             follow_sfu_q;
   logic     [COLL_PER_SCHED-1:0]             follow_lsu_q;
-  logic                                      sfu_saturated_q;
-  logic                                      lsu_saturated_q;
 
   // ---------------------------------------------------------------------------
   // Shared resources
@@ -144,28 +142,16 @@ module mws_issue_sched
   assign sfu_place = coll_sfu | (follow_sfu_q & ~coll_free);
   assign lsu_place = coll_lsu | (follow_lsu_q & ~coll_free);
 
-  // Stalled SFU and LSU together leave at least one collector to other work.
-  // Only places of a pipe that refused a request in the previous cycle count
-  // against the cap, so a pipe that takes its requests keeps both places.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sfu_saturated_q <= 1'b0;
-      lsu_saturated_q <= 1'b0;
-    end else begin
-      sfu_saturated_q <= sfu_saturated;
-      lsu_saturated_q <= lsu_saturated;
-    end
-  end
-
+  // SFU and LSU together always leave one collector to other work. A collector
+  // that holds both places counts once against the cap.
   always_comb begin
     sfu_count  = '0;
     lsu_count  = '0;
     long_count = '0;
     for (int k = 0; k < COLL_PER_SCHED; k++) begin
-      sfu_count = sfu_count + COUNT_W'(sfu_place[k]);
-      lsu_count = lsu_count + COUNT_W'(lsu_place[k]);
-      long_count = long_count +
-          COUNT_W'((sfu_place[k] && sfu_saturated_q) || (lsu_place[k] && lsu_saturated_q));
+      sfu_count  = sfu_count + COUNT_W'(sfu_place[k]);
+      lsu_count  = lsu_count + COUNT_W'(lsu_place[k]);
+      long_count = long_count + COUNT_W'(sfu_place[k] || lsu_place[k]);
     end
     sfu_full = sfu_count >= COUNT_W'(COLL_SFU_QUOTA) || long_count >= COUNT_W'(COLL_LONG_QUOTA);
     lsu_full = lsu_count >= COUNT_W'(COLL_LSU_QUOTA) || long_count >= COUNT_W'(COLL_LONG_QUOTA);

@@ -42,7 +42,8 @@ module mws_pool_sched
 
   localparam logic [NUM_WARPS-1:0] OWNED = owned_warps();
 
-  // Promotion classes, highest first
+  // Promotion classes, highest first. The overdue candidate, the aged
+  // candidate that waited longest, ranks ahead of RANK_FRESH_WAKE.
   typedef enum logic [1:0] {
     RANK_FRESH_WAKE = 2'd0,
     RANK_AGED       = 2'd1,
@@ -174,8 +175,12 @@ module mws_pool_sched
   // Ranking
   // ---------------------------------------------------------------------------
   // The ranks and the pairwise order come from registers only, so the late
-  // candidate bits enter the pick just before the counting trees.
+  // candidate bits enter the pick just before the counting trees. Which aged
+  // warp is overdue depends on those bits, so the matrix leaves fresh wake and
+  // aged warps unordered and the pick settles the pair from two flags.
   rank_e [NUM_WARPS-1:0]                rank;
+  logic  [NUM_WARPS-1:0]                fresh;
+  logic  [NUM_WARPS-1:0]                aged;
   logic  [NUM_WARPS-1:0][NUM_WARPS-1:0] ahead;
 
   always_comb begin
@@ -184,16 +189,18 @@ module mws_pool_sched
       else if (wait_q[w][WAIT_W-1]) rank[w] = RANK_AGED;
       else if (wake[w]) rank[w] = RANK_WAKE;
       else rank[w] = RANK_OTHER;
+      fresh[w] = rank[w] == RANK_FRESH_WAKE;
+      aged[w]  = rank[w] == RANK_AGED;
     end
   end
 
   always_comb begin
     for (int unsigned j = 0; j < NUM_WARPS; j++) begin
       for (int unsigned i = 0; i < NUM_WARPS; i++) begin
-        if (rank[j] != rank[i]) ahead[j][i] = rank[j] < rank[i];
-        else if (rank[j] == RANK_FRESH_WAKE || rank[j] == RANK_AGED) begin
-          ahead[j][i] = waited_longer[j][i];
-        end else ahead[j][i] = older[j][i] && (j != i);
+        if ((fresh[j] && aged[i]) || (aged[j] && fresh[i])) ahead[j][i] = 1'b0;
+        else if (rank[j] != rank[i]) ahead[j][i] = rank[j] < rank[i];
+        else if (fresh[j] || aged[j]) ahead[j][i] = waited_longer[j][i];
+        else ahead[j][i] = older[j][i] && (j != i);
       end
     end
   end
@@ -201,8 +208,16 @@ module mws_pool_sched
   // ---------------------------------------------------------------------------
   // First and second candidate
   // ---------------------------------------------------------------------------
+  // A waiting aged candidate means exactly one overdue warp ahead of every
+  // fresh wake candidate. An aged candidate with no aged candidate ahead is
+  // the overdue one, and any other has every fresh wake candidate ahead.
+  logic                 aged_waiting;
+  logic                 fresh_waiting;
   logic [NUM_WARPS-1:0] pick_first;
   logic [NUM_WARPS-1:0] pick_second;
+
+  assign aged_waiting  = |(candidate & aged);
+  assign fresh_waiting = |(candidate & fresh);
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_WARPS; i++) begin
@@ -211,9 +226,16 @@ module mws_pool_sched
       for (int unsigned j = 0; j < NUM_WARPS; j++) begin
         above[j] = candidate[j] && ahead[j][i];
       end
-      above_count    = presence(above);
-      pick_first[i]  = candidate[i] && !above_count.one;
-      pick_second[i] = candidate[i] && above_count.one && !above_count.two;
+      above_count = presence(above);
+
+      if (fresh[i] && aged_waiting) begin
+        pick_first[i]  = 1'b0;
+        pick_second[i] = candidate[i] && !above_count.one;
+      end else begin
+        pick_first[i] = candidate[i] && !above_count.one;
+        pick_second[i] = candidate[i] && above_count.one && !above_count.two &&
+            !(aged[i] && fresh_waiting);
+      end
     end
   end
 
