@@ -41,9 +41,13 @@ Component                    Role
 ``mws_tb_port_monitor``      Forwards pipe requests and completions to the model.
 ``mws_tb_protocol_check``    Handshake, latency and tag rules of every port.
 ``mws_tb_invariant_check``   Ready-warp bound, pool consistency and watchdogs.
-``mws_tb_pool_check``        Wake, dependency-ready and aged-candidate bounds,
-                             place limits, the load tag reservation, launch
-                             slot choice and the pool cover points.
+``mws_tb_pool_check``        Wake, dependency-ready and overdue-candidate
+                             bounds, promotion order, place limits, the load
+                             tag reservation, launch slot choice and the pool
+                             cover points.
+``mws_tb_collector_check``   Collectors of each scheduler that hold SFU or LSU
+                             work, from the issue trace and the pipe request
+                             ports (section 5.4).
 ``mws_tb_perf``              Issue and ALU counts over the measured window.
 ``mws_tb_meet_monitor``      Requests that meet in one cycle, their checks and
                              cover points (section 6).
@@ -323,7 +327,8 @@ Test                         Situation counted
 ``reserve_halt``             A load error on the starving warp with the largest
                              wait count of its scheduler.
 ``wake_vs_aged``             A judged wake with an aged candidate waiting.
-``aged_order``               A candidate reaching the aged limit.
+``aged_order``               A candidate reaching the aged limit, and a free slot
+                             with an overdue candidate waiting.
 ``record_push_order``        A zero-mask launch into a slot below a ready record
                              while the fault queue is full.
 ``quota_cap``                A cycle with three collectors of a scheduler taking
@@ -651,8 +656,11 @@ Dependency-ready bound              An active warp dependency-ready in every cyc
                                     collector, the collectors are saturated in the
                                     window (section 5.4).
 Place limits                        No selection takes a third place of a pipe, or
-                                    a place while three collectors take counted
-                                    places (section 5.4).
+                                    an SFU or LSU place while three collectors
+                                    take such places (section 5.4).
+Collector occupancy                 No more than three collectors of a scheduler
+                                    hold SFU or LSU work in any cycle (section
+                                    5.4).
 Tag reservation                     No warp takes a load tag while the reservation
                                     holds for another warp (section 5.4).
 Wake bound                          Section 5.1.
@@ -660,9 +668,9 @@ Aged order                          No candidate below the aged limit, other tha
                                     a wake candidate in its first cycles, is
                                     promoted while a candidate above it is left
                                     waiting.
-Aged limit                          The longest-waiting aged candidate enters the
-                                    active pool within 3 cycles of a free slot
-                                    that no fresh wake candidate wants.
+Overdue bound                       Section 5.8.
+Promotion count                     No more candidates are promoted in a cycle
+                                    than the scheduler has free slots in it.
 Aged passes                         Once a candidate is aged, no more promotions
                                     pass it than there were candidates waiting
                                     longer at that time.
@@ -711,10 +719,12 @@ than 4 cycles after the write.
 
 The bound applies only when a free active slot is left for the warp. In one of
 the three cycles after the write, the scheduler's free slots must exceed the
-candidates ranked ahead of the warp, with at most one ranked ahead. Only wake
-candidates in their first cycles as candidates rank ahead, when they became
-candidates no later than one cycle after the warp. Aged, barrier-release and
-launch candidates never do. Otherwise the case is counted but not judged.
+candidates ranked ahead of the warp, with at most one ranked ahead. The
+overdue candidate ranks ahead, and any other candidate of the scheduler that
+may be aged in that cycle stands for it, counted once. Wake candidates in their
+first cycles as candidates rank ahead when they became candidates no later
+than one cycle after the warp. Other aged, barrier-release and launch
+candidates never do. Otherwise the case is counted but not judged.
 Heads that are guarded, control, illegal or from a failed fetch pair are left
 out, because the shadow cannot decide their readiness, and so are warps at a
 barrier whose release the trace has not shown.
@@ -761,10 +771,22 @@ they are not judged as skipped records.
 ----------------------------------------------
 
 For each collector the pool checker knows the pipe of its instruction and,
-for a follower, the pipe it waits behind. A place is counted against the cap
-of three when the request port of its pipe showed valid high and ready low in
-the previous cycle. Each selection is checked against the place rules of
-section 9.2 on the collectors of the cycle start.
+for a follower, the pipe it waits behind. Each selection is checked against
+the place rules of section 9.2 on the collectors of the cycle start. A
+collector that takes an SFU and an LSU place counts once against the cap of
+three, whatever the state of the pipes.
+
+The collector check keeps a second, independent shadow. A selection that is
+neither elided nor a control instruction takes a collector from the next
+cycle. The collector is free again in the cycle in which the request port of
+its pipe shows the instruction as a new request, because the dispatch register
+is loaded in the cycle before. A collector holds SFU or LSU work while it
+holds an SFU instruction, a load or a store, or a follower selected while an
+older SFU or LSU instruction of its warp was in a collector. Four such
+collectors in one scheduler fail the test once per run of cycles, and the
+message names the warps and notes a dependency-ready ALU head. ``quota_cap``
+fails when a scheduler never reaches three. The ``COLLECTORS`` lines give, per
+scheduler, the largest count, the cycles at three and the cycles over three.
 
 A load is saturated when no tag is offered to its scheduler. The checker
 counts the tags in use from the issue trace and the response port, and finds
@@ -866,6 +888,31 @@ others follow in index order. Round 4 raises ``done_ready`` for one cycle in
 five, and an offer must still be shown at the end of each gap while
 completions remain.
 
+5.8 Overdue Bound
+-----------------
+
+The pool checker ranks the candidates of each cycle by their consecutive
+cycles with ``warp_candidate`` high, counting the current cycle. A candidate
+is aged in its 65th such cycle. A write that restarts a candidate without a
+head (Interface Specification, section 9.1) sets its count to one in the next
+cycle. Where the fetch shadow cannot tell whether the head had arrived, both
+counts are kept, and a candidate is surely aged only on the lower one.
+
+In every cycle in which a scheduler has fewer than 8 bits of ``warp_active``
+set and a surely aged candidate, the checker requires its overdue candidate in
+``warp_active`` in the next cycle. The overdue candidate is the aged candidate
+with the highest count, the earliest launched on a tie. Where the two counts
+leave several warps as the possible overdue candidate, the promotion of any of
+them is accepted. A cycle in which one of them takes a load error response is
+not judged, because the warp halts in that cycle. The ``POOL`` lines give the
+cycles judged, those left out for a halt, and the free-slot cycles with a
+candidate that is aged only on the higher count.
+
+The checker also keeps the longest wait from the first cycle with ``warp_candidate`` high to the
+promotion, not restarted by a write. It is printed in every ``PERF`` line as
+``candidate_wait``, and ``long_collectors`` gives the largest count of the
+collector check per scheduler.
+
 6. Cover Points
 ===============
 
@@ -897,7 +944,8 @@ Cover property                   Event
 ``c_collectors_full_window``     A dependency-ready wait of 8 cycles or more ends
                                  because no collector is free for the warp.
 ``c_cap_refused``                A dependency-ready warp whose pipe has a place
-                                 left finds three counted places taken.
+                                 left finds three collectors taking SFU or LSU
+                                 places.
 ===============================  =================================================
 
 A write-back meeting four collector reads on one bank is not visible at the
@@ -1052,11 +1100,23 @@ Test                 Figure                           Variant A     Variant B
 Every test           Longest candidate wait           11,861        3,128
 ===================  ===============================  ============  ============
 
-A fresh wake candidate ranks ahead of an aged one (section 9.1 of the
-Interface Specification), so warps that keep waking on their loads can hold
-the active pool while launch candidates wait. In variant A launch candidates
-waited up to 11,861 cycles in ``starvation_intermittent`` and 7,357 cycles in
-``perf_conv32``. The repository's known-issues list names this.
+The overdue candidate now takes the first free slot of its scheduler (section
+9.4 of the Interface Specification), and the longest candidate waits did not
+change with it. The following table gives the ``PERF`` figures of ``make
+test`` on the RTL with the overdue candidate, seed 1.
+
+===========================  ===================  ============  ============
+Test                         Figure               Variant A     Variant B
+===========================  ===================  ============  ============
+``starvation_intermittent``  ``candidate_wait``   11,861        0
+``perf_conv32``              ``candidate_wait``   7,357         2,675
+``quota_cap``                ``long_collectors``  3             3 / 3
+===========================  ===================  ============  ============
+
+In the variant A runs every free-slot cycle with an aged candidate went to the
+overdue candidate (6 cycles in ``starvation_intermittent`` and 24 in
+``perf_conv32``). The long waits therefore come from active warps that keep
+their slots, not from the promotion order.
 
 Every test of the list passes, except those that the known-issues list of the
 repository names with their reasons. In the same run ``make coverage`` reached

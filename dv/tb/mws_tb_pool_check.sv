@@ -52,10 +52,11 @@ module mws_tb_pool_check
   localparam int unsigned PIPE_PLACES = 2;
   localparam int unsigned LONG_PLACES = 3;
 
-  // The aged class is judged from the trace candidate bit, which may lag or
-  // lead the scheduler's own age count by a cycle, so both sides get margin.
+  // The counts below judge wake and aged classes with a margin, because they
+  // rank other warps in the wake bound. The overdue bound uses AGED_RUN with
+  // no margin: a candidate is aged in its 65th consecutive candidate cycle.
   localparam int unsigned AGE_MARGIN = 2;
-  localparam int unsigned AGED_SLACK = 3;
+  localparam int unsigned AGED_RUN   = PROMOTE_AGE_LIMIT + 1;
 
   localparam int unsigned PARK_SLOTS = 2;
   localparam longint      NEVER      = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -187,7 +188,6 @@ module mws_tb_pool_check
   int unsigned dep_wait        [NUM_WARPS];
   int unsigned pipe_wait       [NUM_WARPS];
   bit          dep_blocked     [NUM_WARPS];
-  int unsigned aged_wait       [NUM_WARPS];
   bit          last_was_compare[NUM_WARPS];
   bit [2:0]    last_compare_reg[NUM_WARPS];
 
@@ -235,7 +235,6 @@ module mws_tb_pool_check
   // Candidate age if the restart of a candidate without a head did happen,
   // where the testbench cannot tell whether the head had arrived
   int unsigned least_age       [NUM_WARPS];
-  int unsigned previous_least  [NUM_WARPS];
 
   // Armed wake bounds
   bit          wake_armed      [NUM_WARPS];
@@ -258,6 +257,13 @@ module mws_tb_pool_check
 
   bit          wake_aged_seen  [NUM_WARPS];
 
+  // Ranking ages of the cycle before, ahead of any restart by a write in it,
+  // the unbroken run of the trace candidate bit and the cycle of a load error
+  int unsigned rank_age        [NUM_WARPS];
+  int unsigned rank_least      [NUM_WARPS];
+  int unsigned candidate_run   [NUM_WARPS];
+  longint      halted_at       [NUM_WARPS];
+
   // Records with a known making cycle
   bit          record_known    [NUM_WARPS];
   longint      record_born     [NUM_WARPS];
@@ -274,12 +280,9 @@ module mws_tb_pool_check
   logic [NUM_SCHED-1:0] alu_holding;
   logic                 sfu_holding;
   logic                 lsu_holding;
-  logic                 sfu_was_stalled;
-  logic                 lsu_was_stalled;
 
   logic [NUM_WARPS-1:0] previous_active;
   logic [NUM_WARPS-1:0] previous_candidate;
-  int unsigned          previous_age[NUM_WARPS];
 
   // Cover counts, read by the test flow at the end
   int unsigned wake_events;
@@ -304,6 +307,11 @@ module mws_tb_pool_check
   int unsigned wake_aged_checked;
   int unsigned aged_tracked_count;
   int unsigned longest_candidate;
+  int unsigned longest_wait;
+  int          longest_wait_warp;
+  int unsigned overdue_checks;
+  int unsigned overdue_unsure;
+  int unsigned overdue_halted;
   int unsigned record_bypasses;
   int unsigned records_pushed;
   int unsigned cap_meetings;
@@ -457,7 +465,6 @@ module mws_tb_pool_check
     dep_wait[w]         = 0;
     pipe_wait[w]        = 0;
     dep_blocked[w]      = 1'b0;
-    aged_wait[w]        = 0;
     wake_armed[w]       = 1'b0;
     last_was_compare[w] = 1'b0;
     wait_count[w]       = 0;
@@ -471,6 +478,10 @@ module mws_tb_pool_check
     barrier_left[w]     = 1'b0;
     forget_fetch(w);
     least_age[w]        = 0;
+    rank_age[w]         = 0;
+    rank_least[w]       = 0;
+    candidate_run[w]    = 0;
+    halted_at[w]        = -1;
     warp_mask[w]        = '0;
     for (int p = 0; p < NUM_PREGS; p++) predicate[w][p] = '0;
     held[w].delete();
@@ -520,6 +531,11 @@ module mws_tb_pool_check
     wake_aged_checked     = 0;
     aged_tracked_count    = 0;
     longest_candidate     = 0;
+    longest_wait          = 0;
+    longest_wait_warp     = -1;
+    overdue_checks        = 0;
+    overdue_unsure        = 0;
+    overdue_halted        = 0;
     record_bypasses       = 0;
     records_pushed        = 0;
     cap_meetings          = 0;
@@ -548,10 +564,6 @@ module mws_tb_pool_check
     alu_holding           = '0;
     sfu_holding           = 1'b0;
     lsu_holding           = 1'b0;
-    sfu_was_stalled       = 1'b0;
-    lsu_was_stalled       = 1'b0;
-    foreach (previous_age[w]) previous_age[w] = 0;
-    foreach (previous_least[w]) previous_least[w] = 0;
     restarts              = 0;
     restarts_unsure       = 0;
     views_most            = 1;
@@ -625,16 +637,21 @@ module mws_tb_pool_check
     return wake_class[x] && age <= WAKE_BOUND + AGE_MARGIN;
   endfunction
 
+  // The overdue candidate ranks ahead of every wake candidate. Any candidate
+  // that may be aged in this cycle stands for it, counted once.
   function automatic int unsigned ranked_ahead(int unsigned w);
     int unsigned count;
-    count = 0;
+    bit          overdue;
+    count   = 0;
+    overdue = 1'b0;
     for (int x = 0; x < NUM_WARPS; x++) begin
       if (x == w || scheduler_of(x) != scheduler_of(w) || !is_candidate(x)) continue;
       if (fresh_wake(x, least_age[x]) && least_age[x] + 1 >= least_age[w] ||
           fresh_wake(x, candidate_age[x]) && candidate_age[x] + 1 >= least_age[w])
         count++;
+      else if (candidate_age[x] + 1 >= AGED_RUN) overdue = 1'b1;
     end
-    return count;
+    return count + int'(overdue);
   endfunction
 
   function automatic bit barrier_candidate_in(int unsigned s);
@@ -712,24 +729,8 @@ module mws_tb_pool_check
     return count;
   endfunction
 
-  // A place is counted towards the cap of three while its pipe showed valid
-  // high and ready low in the previous cycle
-  function automatic int unsigned counted_places(int unsigned s);
-    int unsigned count;
-    count = 0;
-    for (int w = 0; w < NUM_WARPS; w++) begin
-      if (scheduler_of(w) != s) continue;
-      for (int i = 0; i < held[w].size(); i++) begin
-        if (sfu_was_stalled && takes_place(held[w][i], PIPE_SFU) ||
-            lsu_was_stalled && takes_place(held[w][i], PIPE_LSU))
-          count++;
-      end
-    end
-    return count;
-  endfunction
-
   function automatic bit place_available(int unsigned s, pipe_t pipe);
-    return places(s, pipe) < PIPE_PLACES && counted_places(s) < LONG_PLACES;
+    return places(s, pipe) < PIPE_PLACES && long_places(s) < LONG_PLACES;
   endfunction
 
   // No collector is free, or each free one is reserved for another warp
@@ -825,18 +826,31 @@ module mws_tb_pool_check
     return 1'b0;
   endfunction
 
-  // Aged candidates go longest-waiting first, oldest on a tie
-  function automatic bit aged_before(int unsigned x, int unsigned y, int unsigned age_x,
-                                     int unsigned age_y);
-    return age_x > age_y || age_x == age_y && launch_order[x] < launch_order[y];
+  // Another candidate surely ranks ahead of x among the aged ones of the cycle
+  // before: it waited longer in every view of the restarts, or as long and is
+  // older
+  function automatic bit surely_ahead(int unsigned y, int unsigned x);
+    return rank_least[y] > rank_age[x] ||
+        rank_least[y] == rank_age[x] && launch_order[y] < launch_order[x];
   endfunction
 
-  function automatic bit fresh_wake_waiting(int unsigned s);
-    for (int x = 0; x < NUM_WARPS; x++) begin
-      if (scheduler_of(x) == s && previous_candidate[x] && fresh_wake(x, previous_least[x]))
-        return 1'b1;
+  function automatic bit may_be_overdue(int unsigned x);
+    if (!previous_candidate[x] || rank_age[x] < AGED_RUN) return 1'b0;
+    for (int y = 0; y < NUM_WARPS; y++) begin
+      if (y != x && scheduler_of(y) == scheduler_of(x) && previous_candidate[y] &&
+          surely_ahead(y, x))
+        return 1'b0;
     end
-    return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic int surely_overdue(int unsigned s);
+    for (int x = 0; x < NUM_WARPS; x++) begin
+      if (scheduler_of(x) == s && previous_candidate[x] && rank_least[x] >= AGED_RUN &&
+          may_be_overdue(x))
+        return x;
+    end
+    return -1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -876,8 +890,6 @@ module mws_tb_pool_check
       alu_holding        = '0;
       sfu_holding        = 1'b0;
       lsu_holding        = 1'b0;
-      sfu_was_stalled    = 1'b0;
-      lsu_was_stalled    = 1'b0;
       previous_active    = '0;
       previous_candidate = '0;
     end else begin
@@ -1075,70 +1087,89 @@ module mws_tb_pool_check
       end
       if (sfu_req_valid && !sfu_holding) leave_collector(int'(sfu_req_warp), int'(sfu_req_pc), PIPE_SFU);
       if (lsu_req_valid && !lsu_holding) leave_collector(int'(lsu_req_warp), int'(lsu_req_pc), PIPE_LSU);
-      sfu_was_stalled = sfu_holding;
-      lsu_was_stalled = lsu_holding;
       alu_holding = alu_req_valid & ~alu_req_ready;
       sfu_holding = sfu_req_valid && !sfu_req_ready;
       lsu_holding = lsu_req_valid && !lsu_req_ready;
 
       // -----------------------------------------------------------------------
-      // Promotion order and the aged-candidate limit
+      // Promotion order and the overdue bound, judged on the cycle before
       // -----------------------------------------------------------------------
+      // A candidate promoted in that cycle holds its slot now. A warp halted
+      // by a load error in that cycle leaves the pools then, so a cycle in
+      // which it could be the overdue candidate is not judged.
       for (int s = 0; s < NUM_SCHED; s++) begin
-        int oldest_aged;
-        bit slot_was_free;
         int unsigned active_before;
+        int          overdue;
+        int          promoted[$];
+        bit          served;
+        bit          halted;
 
-        oldest_aged   = -1;
         active_before = 0;
+        served        = 1'b0;
+        halted        = 1'b0;
+        promoted.delete();
         for (int w = 0; w < NUM_WARPS; w++) begin
           if (scheduler_of(w) != s) continue;
           if (previous_active[w]) active_before++;
-          if (previous_candidate[w] && previous_age[w] >= PROMOTE_AGE_LIMIT + AGE_MARGIN &&
-              (oldest_aged < 0 ||
-               aged_before(w, oldest_aged, previous_age[w], previous_age[oldest_aged]))) begin
-            oldest_aged = w;
+          if (previous_candidate[w] && trace.warp_active[w]) begin
+            promoted.push_back(w);
+            if (may_be_overdue(w)) served = 1'b1;
+            if (candidate_run[w] > longest_wait) begin
+              longest_wait      = candidate_run[w];
+              longest_wait_warp = w;
+            end
+          end
+          if (previous_candidate[w] && halted_at[w] == cycle - 1 && may_be_overdue(w))
+            halted = 1'b1;
+        end
+
+        if (promoted.size() > ACTIVE_SLOTS - active_before) begin
+          fail($sformatf("%0d candidates promoted in cycle %0d with %0d slots free, warp %0d first",
+                         promoted.size(), cycle - 1, ACTIVE_SLOTS - active_before, promoted[0]));
+        end
+
+        overdue = surely_overdue(s);
+        if (active_before < ACTIVE_SLOTS && overdue >= 0) begin
+          if (halted) begin
+            overdue_halted++;
+          end else if (!served) begin
+            fail($sformatf("overdue candidate %0d, a candidate for %0d cycles, not promoted in cycle %0d with %0d slots free, %s",
+                           overdue, rank_least[overdue], cycle - 1, ACTIVE_SLOTS - active_before,
+                           promoted.size() == 0 ? "none promoted" :
+                           $sformatf("warp %0d promoted", promoted[0])));
+            report_candidates(s);
+          end else begin
+            overdue_checks++;
+          end
+        end else if (active_before < ACTIVE_SLOTS) begin
+          for (int w = 0; w < NUM_WARPS; w++) begin
+            if (scheduler_of(w) == s && may_be_overdue(w)) begin
+              overdue_unsure++;
+              break;
+            end
           end
         end
-        slot_was_free = active_before < ACTIVE_SLOTS;
-        if (oldest_aged >= 0 && previous_least[oldest_aged] < PROMOTE_AGE_LIMIT + AGE_MARGIN)
-          oldest_aged = -1;
 
-        for (int x = 0; x < NUM_WARPS; x++) begin
-          if (scheduler_of(x) != s) continue;
-          if (!(trace.warp_active[x] && !previous_active[x] && previous_candidate[x])) continue;
-
-          if (previous_age[x] + AGE_MARGIN >= PROMOTE_AGE_LIMIT) begin
+        foreach (promoted[i]) begin
+          int unsigned x;
+          x = promoted[i];
+          if (rank_age[x] >= AGED_RUN) begin
             aged_promotions++;
             if (from_launch[x] || at_barrier[x]) aged_late_class++;
             if (at_barrier[x]) begin
               aged_barrier++;
               cover_aged_promotion = 1'b1;
             end
-          end else if (!fresh_wake(x, previous_least[x])) begin
+          end else if (!fresh_wake(x, rank_least[x])) begin
             for (int y = 0; y < NUM_WARPS; y++) begin
               if (scheduler_of(y) == s && previous_candidate[y] && !trace.warp_active[y] &&
-                  previous_least[y] >= PROMOTE_AGE_LIMIT + AGE_MARGIN) begin
+                  rank_least[y] >= AGED_RUN && halted_at[y] != cycle - 1) begin
                 fail($sformatf("%s candidate %0d promoted after %0d cycles while warp %0d waited %0d cycles as a candidate",
                                wake_class[x] ? "wake" : from_launch[x] ? "launch" : "barrier-release",
-                               x, previous_age[x], y, previous_age[y]));
+                               x, rank_age[x], y, rank_least[y]));
                 break;
               end
             end
-          end
-        end
-
-        for (int w = 0; w < NUM_WARPS; w++) begin
-          if (scheduler_of(w) != s) continue;
-          if (w == oldest_aged && slot_was_free && !trace.warp_active[w] && !fresh_wake_waiting(s))
-          begin
-            aged_wait[w]++;
-            if (aged_wait[w] > AGED_SLACK) begin
-              fail($sformatf("aged candidate %0d not promoted into a free slot", w));
-              aged_wait[w] = 0;
-            end
-          end else begin
-            aged_wait[w] = 0;
           end
         end
 
@@ -1148,7 +1179,7 @@ module mws_tb_pool_check
           for (int x = 0; x < NUM_WARPS; x++) begin
             if (x == w || scheduler_of(x) != s) continue;
             if (!(trace.warp_active[x] && !previous_active[x] && previous_candidate[x])) continue;
-            if (fresh_wake(x, previous_least[x])) continue;
+            if (fresh_wake(x, rank_least[x])) continue;
             aged_passes[w]++;
             if (aged_passes[w] == aged_ahead[w] + 1) begin
               fail($sformatf("aged candidate %0d passed by %0d promotions, %0d candidates waited longer",
@@ -1251,7 +1282,7 @@ module mws_tb_pool_check
         head = decode_at(head_pc[w]);
         if (!issued_now[w] && (head.sfu || head.load || head.store) &&
             places(scheduler_of(w), head.sfu ? PIPE_SFU : PIPE_LSU) < PIPE_PLACES &&
-            counted_places(scheduler_of(w)) >= LONG_PLACES) begin
+            long_places(scheduler_of(w)) >= LONG_PLACES) begin
           cap_refusals++;
           cover_cap_refused = 1'b1;
         end
@@ -1408,8 +1439,8 @@ module mws_tb_pool_check
         entry.follower = entry.behind != PIPE_ALU;
         if ((takes_place(entry, PIPE_SFU) && !place_available(s, PIPE_SFU)) ||
             (takes_place(entry, PIPE_LSU) && !place_available(s, PIPE_LSU))) begin
-          fail($sformatf("warp %0d selected at pc 0x%06h into a place beside %0d SFU, %0d LSU and %0d counted places",
-                         w, entry.pc, places(s, PIPE_SFU), places(s, PIPE_LSU), counted_places(s)));
+          fail($sformatf("warp %0d selected at pc 0x%06h into a place beside %0d SFU, %0d LSU places in %0d collectors",
+                         w, entry.pc, places(s, PIPE_SFU), places(s, PIPE_LSU), long_places(s)));
         end
         held[w].push_back(entry);
       end
@@ -1617,6 +1648,7 @@ module mws_tb_pool_check
         if (tags_in_use > 0) tags_in_use--;
         if (loads_out[w] > 0) loads_out[w]--;
         if (lsu_rsp_error) begin
+          halted_at[w] = cycle;
           if (!record_due[w] && !record_known[w]) begin
             record_known[w] = 1'b1;
             record_born[w]  = cycle;
@@ -1729,10 +1761,11 @@ module mws_tb_pool_check
       end
 
       for (int w = 0; w < NUM_WARPS; w++) begin
-        previous_age[w]   = candidate_age[w];
-        previous_least[w] = least_age[w];
         candidate_age[w]  = is_candidate(w) ? candidate_age[w] + 1 : 0;
         least_age[w]      = is_candidate(w) ? least_age[w] + 1 : 0;
+        rank_age[w]       = candidate_age[w];
+        rank_least[w]     = least_age[w];
+        candidate_run[w]  = is_candidate(w) ? candidate_run[w] + 1 : 0;
         if (candidate_age[w] > longest_candidate) longest_candidate = candidate_age[w];
       end
 
@@ -1932,6 +1965,10 @@ module mws_tb_pool_check
              follower_stalls, tag_starved_both, tag_starved_full, alu_issue_no_tag, reserve_halts);
     $display("POOL wakes with aged candidates %0d, aged tracked %0d, longest candidate %0d cycles",
              wake_aged_checked, aged_tracked_count, longest_candidate);
+    $display("POOL overdue candidates judged with a free slot %0d, beside a halt %0d, not surely aged %0d",
+             overdue_checks, overdue_halted, overdue_unsure);
+    $display("POOL longest candidate wait to promotion %0d cycles (warp %0d)", longest_wait,
+             longest_wait_warp);
     $display("POOL records pushed %0d, bypassed by low-slot launches %0d", records_pushed,
              record_bypasses);
     $display("POOL place cap met with the LSU stalled and an ALU warp waiting %0d, longest ALU wait %0d cycles",

@@ -13,6 +13,7 @@ dv/tb/mws_tb_fault_service.sv
 dv/tb/mws_tb_protocol_check.sv
 dv/tb/mws_tb_invariant_check.sv
 dv/tb/mws_tb_pool_check.sv
+dv/tb/mws_tb_collector_check.sv
 dv/tb/mws_tb_perf.sv
 dv/tb/mws_tb_meet_monitor.sv
 dv/tb/mws_tb_order_monitor.sv

@@ -18,3 +18,4 @@ lint_off -rule DECLFILENAME -file "*dv/tb/mws_tb_pkg.sv" -match "*CLASS name: 'm
 // Warp, register and slot numbers are kept as int in the pool shadow, as the
 // model passes them, so only their low bits index the arrays.
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/mws_tb_pool_check.sv" -match "*Bits of *"
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/mws_tb_collector_check.sv" -match "*Bits of *"

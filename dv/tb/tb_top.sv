@@ -656,6 +656,28 @@ module tb
       .errors       (pool_errors)
   );
 
+  int     collector_errors;
+
+  mws_tb_collector_check #(
+      .NUM_SCHED(NUM_SCHED)
+  ) u_collector_check (
+      .trace        (trace),
+      .launch_pc    (launch_pc),
+      .alu_req_valid(alu_req_valid),
+      .alu_req_ready(alu_req_ready),
+      .alu_req_warp (alu_req_warp),
+      .alu_req_pc   (alu_req_pc),
+      .sfu_req_valid(sfu_req_valid),
+      .sfu_req_ready(sfu_req_ready),
+      .sfu_req_warp (sfu_req_warp),
+      .sfu_req_pc   (sfu_req_pc),
+      .lsu_req_valid(lsu_req_valid),
+      .lsu_req_ready(lsu_req_ready),
+      .lsu_req_warp (lsu_req_warp),
+      .lsu_req_pc   (lsu_req_pc),
+      .errors       (collector_errors)
+  );
+
   mws_tb_fault_service u_fault_service (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -1124,8 +1146,9 @@ module tb
         bank_stall += 100.0 * real'(counter[s][CNT_STALL_BANK]) /
           real'(counter[s][CNT_CYCLES]) / NUM_SCHED;
     end
-    $display("PERF %s ipc=%0.3f alu_busy=%0.1f%% bank_stall=%0.1f%%", test_name, ipc, alu_busy,
-             bank_stall);
+    $display("PERF %s ipc=%0.3f alu_busy=%0.1f%% bank_stall=%0.1f%% candidate_wait=%0d long_collectors=%s",
+             test_name, ipc, alu_busy, bank_stall, u_pool_check.longest_wait,
+             u_collector_check.worst_text());
 
     // Targets given by the program
     if (target_ipc_pct > 0 && ipc * 100.0 < real'(target_ipc_pct)) begin
@@ -1866,11 +1889,18 @@ module tb
       end
       "aged_order": begin
         if (u_pool_check.aged_tracked_count == 0) tb_fail("no candidate reached the aged limit");
+        if (u_pool_check.overdue_checks == 0)
+          tb_fail("no slot freed while an overdue candidate waited");
       end
       "quota_cap": begin
         if (u_pool_check.cap_meetings < CAP_MEETINGS)
           tb_fail($sformatf("place cap met with the LSU stalled and an ALU warp waiting in %0d cycles",
                             u_pool_check.cap_meetings));
+        for (int s = 0; s < NUM_SCHED; s++) begin
+          if (u_collector_check.worst[s] < u_collector_check.LONG_COLLECTORS)
+            tb_fail($sformatf("scheduler %0d never had %0d collectors with SFU or LSU work", s,
+                              u_collector_check.LONG_COLLECTORS));
+        end
       end
       "release_wake": begin
         if (u_pool_check.release_wakes == 0)
@@ -1983,6 +2013,7 @@ module tb
     ending = 1'b1;
     if (watchdog_expired) report_hang();
     u_pool_check.report();
+    u_collector_check.report();
     u_fault_service.report();
     u_meet_monitor.report();
     u_order_monitor.report();
@@ -1991,12 +2022,13 @@ module tb
 
     model_errors = mws_model_final();
     total = tb_errors + trace_errors + port_errors + protocol_errors + invariant_errors +
-        pool_errors + fault_errors + meet_errors + order_errors + status_errors + apb.errors +
-        model_errors;
+        pool_errors + collector_errors + fault_errors + meet_errors + order_errors + status_errors +
+        apb.errors + model_errors;
     $display(
-        "ERRORS tb=%0d trace=%0d ports=%0d protocol=%0d invariant=%0d pool=%0d faults=%0d meet=%0d order=%0d status=%0d apb=%0d model=%0d",
+        "ERRORS tb=%0d trace=%0d ports=%0d protocol=%0d invariant=%0d pool=%0d collectors=%0d faults=%0d meet=%0d order=%0d status=%0d apb=%0d model=%0d",
         tb_errors, trace_errors, port_errors, protocol_errors, invariant_errors, pool_errors,
-        fault_errors, meet_errors, order_errors, status_errors, apb.errors, model_errors);
+        collector_errors, fault_errors, meet_errors, order_errors, status_errors, apb.errors,
+        model_errors);
     if (total == 0) begin
       $display("TEST %s seed %0d: PASS", test_name, seed);
       $finish;
