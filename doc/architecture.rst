@@ -109,8 +109,16 @@ warp can be chosen when it is live, has no request outstanding and its buffer
 is empty, or when it issues in the current cycle and the issue either empties
 its buffer or leaves a second entry without control effect. The second case
 asks for the next pair one cycle before the warp needs it, which makes up for
-the cycle that the registered port costs when the warp goes on issuing. A warp
-chosen from the current issue takes turns with the other waiting active warps.
+the cycle that the registered port costs when the warp goes on issuing. In
+variant B an active warp whose buffer holds one entry without control effect
+can also be chosen from registers, in the group of the active warps with an
+empty buffer. A warp that lost the port in the cycle of its issue is then
+asked for in the next cycle instead of after its last entry has issued. Its
+response will usually find that entry still held and park, so these warps are
+held back while both park slots are taken, because a dropped response would
+cost the port a second request. Variant A keeps the earlier rule, because its
+one scheduler gains nothing from it. A warp chosen from the current issue
+takes turns with the other waiting active warps.
 In variant B a bit that changes at every meeting decides between two such
 warps of the two schedulers. With a fixed order the odd scheduler would lose
 every meeting and wait about twice as long for the port.
@@ -482,6 +490,9 @@ the Malvasia-WS requirements.
   The follower takes a quota place of the pipe it waits behind, so a stalled
   SFU or LSU never ties up more than two collectors of a scheduler, and two
   stalled pipes get no fourth one.
+* In variant B a warp that loses the fetch port in the cycle of its issue is
+  asked for in the next cycle when it is left with one plain entry and a park
+  slot is free, so a meeting of the two schedulers costs the loser one cycle.
 * A woken warp is selectable within 4 cycles of its write when a slot is free.
 * A ready active warp waits at most 16 cycles unless its pipe or the
   collectors of its scheduler are saturated.

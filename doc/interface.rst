@@ -218,18 +218,21 @@ in the current cycle. A warp that issues can be chosen when the issue empties
 its buffer, or when the entry left behind is an instruction without control
 effect (``CTRL_NOP``) and without a fetch fault, which the warp is expected to
 issue next. A branch or exit that takes effect is not followed by a choice.
-One warp is chosen per cycle and only while the port is free or transfers in
-that cycle. Active-pool warps, and pending warps without a head that are
-fetched with them (section 9.1), are served before other pending ones. A
-rotating pointer orders the warps with an empty buffer within each group. It
-starts at slot 0 after reset and moves past each warp chosen from an empty
-buffer. A warp that issues in the current cycle alternates with the waiting
-active warps when both are present, and it goes first at the first such
-meeting after reset. In variant B, when both schedulers issue a warp that can
-be chosen and one of the two is chosen, a bit decides which. It starts with
-scheduler 0 after reset and changes each time such a choice is made, so the
-two schedulers win these choices in turn. The other warp can be chosen in a
-later cycle.
+In variant B an active-pool warp can also be chosen when its buffer holds
+exactly one entry at the start of the cycle, that entry is an instruction
+without control effect and without a fetch fault, and at least one park slot
+is free at the start of the cycle. One warp is chosen per cycle and only while
+the port is free or transfers in that cycle. Active-pool warps, and pending
+warps without a head that are fetched with them (section 9.1), are served
+before other pending ones. A rotating pointer orders the waiting warps within
+each group, those with an empty buffer and, in variant B, the active ones with
+one such entry alike. It starts at slot 0 after reset and moves past each warp
+that it chooses. A warp that issues in the current cycle alternates with the waiting active warps when both
+are present, and it goes first at the first such meeting after reset. In
+variant B, when both schedulers issue a warp that can be chosen and one of the
+two is chosen, a bit decides which. It starts with scheduler 0 after reset and
+changes each time such a choice is made, so the two schedulers win these
+choices in turn. The other warp can be chosen in a later cycle.
 
 A response whose warp holds an entry at the start of the cycle waits in one
 of two park slots. A parked response is written into the buffer in a cycle in

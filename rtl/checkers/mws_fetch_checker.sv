@@ -28,6 +28,7 @@ module mws_fetch_checker
     input logic [NUM_SCHED-1:0]             issue_taken,
     input dec_t [NUM_SCHED-1:0]             issue_entry,
     input logic [NUM_WARPS-1:0]             running,
+    input logic [NUM_WARPS-1:0]             active,
     input logic                             push_valid,
     input logic [   WARP_W-1:0]             push_warp,
 
@@ -35,6 +36,7 @@ module mws_fetch_checker
     input logic [ NUM_WARPS-1:0]             pending,
     input logic [ NUM_WARPS-1:0]             buffer_empty,
     input logic [ NUM_WARPS-1:0]             buffer_pair,
+    input logic [ NUM_WARPS-1:0]             plain_single,
     input logic [ NUM_SCHED-1:0]             late_hit,
     input logic                              use_late,
     input logic                              grant_valid,
@@ -165,6 +167,46 @@ module mws_fetch_checker
 
   a_pending_covers_flight :
   assert property (@(posedge clk) disable iff (!rst_n) (in_flight & ~pending) == '0);
+
+  // ---------------------------------------------------------------------------
+  // Choice from registers
+  // ---------------------------------------------------------------------------
+  a_grant_early_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant_valid && !use_late |-> buffer_empty[grant_warp] ||
+        (plain_single[grant_warp] && active[grant_warp] && park_valid != '1));
+
+  a_single_one_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (plain_single & (buffer_empty | buffer_pair)) == '0);
+
+  for (genvar s = 0; s < NUM_SCHED; s++) begin : g_single
+    a_single_plain_issue :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid[s] && plain_single[issue_warp[s]]
+      |-> issue_entry[s].ctrl == CTRL_NOP && issue_entry[s].fault == FAULT_NONE);
+
+    a_single_last_issue :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid[s] && plain_single[issue_warp[s]] |=> buffer_empty[$past(
+        issue_warp[s]
+    )]);
+  end
+
+  // Variant A never chooses a warp with an entry left from registers.
+  if (NUM_SCHED > 1) begin : g_single_grant
+    c_grant_single :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      grant_valid && !use_late && plain_single[grant_warp]);
+  end else begin : g_no_single_grant
+    a_no_single_grant :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid && !use_late |-> buffer_empty[grant_warp]);
+  end
+
+  c_single_park_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    plain_single != '0 && park_valid == '1 && !grant_valid);
 
   // ---------------------------------------------------------------------------
   // Launch and redirect

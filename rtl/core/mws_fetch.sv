@@ -38,6 +38,9 @@ module mws_fetch
   localparam int unsigned PARK_SLOTS = 2;
 
   localparam pc_t PAIR_MASK = ~pc_t'(1);
+  localparam bit SINGLE_FETCH = NUM_SCHED > 1;
+
+  typedef logic [PARK_SLOTS-1:0] park_vec_t;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -77,7 +80,8 @@ module mws_fetch
   warp_vec_t                              pending;
   warp_vec_t                              buffer_empty;
   warp_vec_t                              buffer_pair;
-  warp_vec_t                              plain_second;
+  warp_vec_t                              last_plain;
+  warp_vec_t                              plain_single;
   logic                                   request_valid;
   logic                                   request_fresh;
   logic       [   WARP_W-1:0]             request_warp;
@@ -87,6 +91,7 @@ module mws_fetch
   logic                                   rotate_move;
   logic                                   prefer_late;
   logic       [  SCHED_W-1:0]             late_favour;
+  park_vec_t                              park_valid;
 
   sched_vec_t                             redirect_valid;
   logic       [NUM_SCHED-1:0][WARP_W-1:0] redirect_warp;
@@ -97,6 +102,9 @@ module mws_fetch
   // ---------------------------------------------------------------------------
   // Candidates from registered state
   // ---------------------------------------------------------------------------
+  warp_vec_t                              first_group;
+  warp_vec_t                              park_open;
+  warp_vec_t                              early_single;
   warp_vec_t                              early_active;
   warp_vec_t                              early_other;
   warp_vec_t                              early_onehot;
@@ -115,9 +123,18 @@ module mws_fetch
   // successor, so only one bit of its update follows the select loop.
   assign rotate_first = rotate_move ? rotate_next : rotate_saved;
 
+  // With two schedulers, an active warp left with one plain entry joins the
+  // empty ones, so a warp that lost the port in its issue cycle is asked for in
+  // the next cycle. Its response will usually park, so these warps wait while
+  // both slots are taken.
+  assign plain_single = ~buffer_empty & ~buffer_pair & last_plain;
+
   always_comb begin
-    early_active     = warps.running & ~pending & buffer_empty & (pool.active | pool.head_wanted);
-    early_other      = warps.running & ~pending & buffer_empty & ~(pool.active | pool.head_wanted);
+    park_open        = {NUM_WARPS{SINGLE_FETCH && !(&park_valid)}};
+    first_group      = pool.active | pool.head_wanted;
+    early_single     = park_open & warps.running & ~pending & plain_single & pool.active;
+    early_active     = early_single | (warps.running & ~pending & buffer_empty & first_group);
+    early_other      = warps.running & ~pending & buffer_empty & ~first_group;
     any_early_active = |early_active;
     any_early        = any_early_active || (|early_other);
     early_onehot     = rotate_pick(any_early_active ? early_active : early_other, rotate_first);
@@ -143,7 +160,7 @@ module mws_fetch
   logic       [   WARP_W-1:0]             late_warp;
 
   always_comb begin
-    late_eligible = warps.running & ~pending & (plain_second | ~buffer_pair);
+    late_eligible = warps.running & ~pending & (last_plain | ~buffer_pair);
     late_sched    = '0;
     for (int s = NUM_SCHED - 1; s >= 0; s--) begin
       late_hit[s] = issue.valid[s] && !issue.fault[s] && late_eligible[issue.warp[s]] &&
@@ -233,9 +250,6 @@ module mws_fetch
   // A response is dropped when its warp exited or halted meanwhile, or when
   // it must wait and the park stays full. The PC then stays, so the pair is
   // requested again once the buffer is empty.
-  typedef logic [PARK_SLOTS-1:0] park_vec_t;
-
-  park_vec_t                                 park_valid;
   logic      [PARK_SLOTS-1:0][   WARP_W-1:0] park_warp;
   logic      [PARK_SLOTS-1:0][IC_DATA_W-1:0] park_data;
   park_vec_t                                 park_error;
@@ -312,6 +326,7 @@ module mws_fetch
   logic                 response_odd;
   dec_t                 lower_entry;
   dec_t                 upper_entry;
+  logic                 upper_plain;
 
   assign source_warp  = park_push ? park_push_warp : ic_rsp_warp;
   assign source_data  = park_push ? park_push_data : ic_rsp_data;
@@ -334,6 +349,8 @@ module mws_fetch
       .fetch_error(source_error),
       .entry      (upper_entry)
   );
+
+  assign upper_plain         = upper_entry.ctrl == CTRL_NOP && upper_entry.fault == FAULT_NONE;
 
   assign fetch.push_entry[0] = response_odd ? upper_entry : lower_entry;
   assign fetch.push_entry[1] = upper_entry;
@@ -363,7 +380,7 @@ module mws_fetch
       pending_q    <= '0;
       buffer_empty <= '1;
       buffer_pair  <= '0;
-      plain_second <= '0;
+      last_plain   <= '0;
     end else begin
       for (int w = 0; w < NUM_WARPS; w++) begin
         if (fetch.push_valid && source_warp == WARP_W'(w)) begin
@@ -388,14 +405,12 @@ module mws_fetch
 
         buffer_empty[w] <= fetch.empty_next[w] && !(fetch.push_valid && fetch.push_warp == WARP_W'(w));
 
-        // Second entry held, and whether it is a plain instruction
+        // Second entry held, and whether the last entry is a plain instruction
         if (fetch.push_valid && fetch.push_warp == WARP_W'(w)) begin
           buffer_pair[w] <= !response_odd;
-          plain_second[w] <= !response_odd && upper_entry.ctrl == CTRL_NOP
-                             && upper_entry.fault == FAULT_NONE;
+          last_plain[w]  <= upper_plain;
         end else if (popped[w] || (launch.start && launch.warp == WARP_W'(w))) begin
-          buffer_pair[w]  <= 1'b0;
-          plain_second[w] <= 1'b0;
+          buffer_pair[w] <= 1'b0;
         end
       end
     end
