@@ -1047,9 +1047,13 @@ collector, the collectors count as saturated in a cycle in which no collector
 of the warp's scheduler is free, or every free one is reserved for another
 warp (section 9.3). A collector turns around in 3 cycles at best and bank
 reads serialize, so collectors that hold instructions waiting on their banks
-or their pipes cannot serve 8 warps within the bound. A free tag that the load
-tag reservation holds for another warp does not count as saturation, and
-neither does a missing place.
+or their pipes cannot serve 8 warps within the bound. For an instruction that
+needs an SFU or LSU place, its pipe also counts as saturated in a cycle in
+which 3 collectors of the scheduler take SFU or LSU places and the other of
+the two pipes is saturated. The cap of 3 (section 9.2) then leaves the
+instruction's pipe a single place, which 8 warps cannot share within the
+bound. A free tag that the load tag reservation holds for another warp does
+not count as saturation, and neither does any other missing place.
 
 The following bounds hold and are checked by assertions:
 
