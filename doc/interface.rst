@@ -227,12 +227,16 @@ warps without a head that are fetched with them (section 9.1), are served
 before other pending ones. A rotating pointer orders the waiting warps within
 each group, those with an empty buffer and, in variant B, the active ones with
 one such entry alike. It starts at slot 0 after reset and moves past each warp
-that it chooses. A warp that issues in the current cycle alternates with the waiting active warps when both
-are present, and it goes first at the first such meeting after reset. In
-variant B, when both schedulers issue a warp that can be chosen and one of the
-two is chosen, a bit decides which. It starts with scheduler 0 after reset and
-changes each time such a choice is made, so the two schedulers win these
-choices in turn. The other warp can be chosen in a later cycle.
+that it chooses. A warp that issues in the current cycle alternates with the
+waiting active warps when both are present, and it goes first at the first
+such meeting after reset. In variant B a warp that issues its single entry
+held at the start of the cycle is also a waiting active warp in that cycle,
+so it can meet itself, and the pointer can choose it. In variant B, when both
+schedulers issue a warp that can be chosen and the alternation gives the
+choice to the warps that issue, a bit decides which. It starts with scheduler
+0 after reset and changes each time it decides, so the two schedulers win
+these choices in turn. When the pointer chooses, the bit keeps its value. The
+other warp can be chosen in a later cycle.
 
 A response whose warp holds an entry at the start of the cycle waits in one
 of two park slots. A parked response is written into the buffer in a cycle in
