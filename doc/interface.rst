@@ -1054,9 +1054,12 @@ reads serialize, so collectors that hold instructions waiting on their banks
 or their pipes cannot serve 8 warps within the bound. For an instruction that
 needs an SFU or LSU place, its pipe also counts as saturated in a cycle in
 which 3 collectors of the scheduler take SFU or LSU places and the other of
-the two pipes is saturated. The cap of 3 (section 9.2) then leaves the
-instruction's pipe a single place, which 8 warps cannot share within the
-bound. A free tag that the load tag reservation holds for another warp does
+the two pipes is saturated. For a follower its pipe is the pipe of the place
+it needs, and an instruction that needs places of both pipes counts as
+saturated when either of them does. The other pipe is saturated here when its
+request port shows valid high and ready low. The cap of 3 (section 9.2) then
+leaves the instruction's pipe a single place, which 8 warps cannot share
+within the bound. A free tag that the load tag reservation holds for another warp does
 not count as saturation, and neither does any other missing place.
 
 The following bounds hold and are checked by assertions:
