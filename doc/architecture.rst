@@ -317,7 +317,10 @@ exhausted tags hold back none. The two pipes together never hold a fourth
 collector, so one collector of each scheduler keeps turning over for ALU work.
 One collector serves six ALU warps only about every 18 cycles, so the issue
 bound counts a cycle without a free collector as saturated, as it counts a
-stalled pipe.
+stalled pipe. When three collectors take places and one of the two pipes
+stalls, the other pipe is left a single place. In such a cycle the bound also
+counts the other pipe as saturated for an instruction that needs a place of
+it.
 
 The longest-waiting starving warp of each scheduler has the resources it lacks
 reserved from the next cycle. A quota place is reserved whenever the warp

@@ -29,8 +29,6 @@ module tb_mws_issue
   logic                 lsu_saturated;
 
   // Pipe refusals of the previous cycle, which select the places under the cap
-  bit                   ref_sfu_saturated;
-  bit                   ref_lsu_saturated;
   logic [NUM_WARPS-1:0] ready;
   logic [NUM_WARPS-1:0] dep_ready_any;
 
@@ -384,6 +382,25 @@ module tb_mws_issue
     sfu_saturated = chance(60);
     lsu_saturated = chance(50);
 
+    // The cap keeps one collector of each scheduler without an SFU or LSU place
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      int places;
+      places = 0;
+      for (int k = 0; k < COLL_PER_SCHED; k++) begin
+        automatic int c = s * COLL_PER_SCHED + k;
+        if (coll.holds_sfu[c] || coll.holds_lsu[c] ||
+            (!coll.free[c] && (ref_fsfu[s][k] || ref_flsu[s][k]))) begin
+          places++;
+          if (places > COLL_LONG_QUOTA) begin
+            coll.free[c]      = 1'b1;
+            coll.holds_sfu[c] = 1'b0;
+            coll.holds_lsu[c] = 1'b0;
+            coll.conflict[c]  = 1'b0;
+          end
+        end
+      end
+    end
+
     if (!issue_en) issue_en = chance(30);
     else issue_en = !chance(pct_disable);
 
@@ -415,7 +432,7 @@ module tb_mws_issue
     return n;
   endfunction
 
-  // Collectors taking a place of a pipe that refused a request last cycle
+  // Collectors taking a place of the SFU or the LSU, a collector with both once
   function automatic int count_long(int s);
     int n = 0;
     for (int k = 0; k < COLL_PER_SCHED; k++) begin
@@ -423,7 +440,7 @@ module tb_mws_issue
       automatic bit busy = !coll.free[c];
       automatic bit sfu = coll.holds_sfu[c] || (busy && ref_fsfu[s][k]);
       automatic bit lsu = coll.holds_lsu[c] || (busy && ref_flsu[s][k]);
-      if ((sfu && ref_sfu_saturated) || (lsu && ref_lsu_saturated)) n++;
+      if (sfu || lsu) n++;
     end
     return n;
   endfunction
@@ -713,13 +730,9 @@ module tb_mws_issue
       end
     end
     ref_tag_warp = -1;
-    ref_sfu_saturated = 1'b0;
-    ref_lsu_saturated = 1'b0;
   endtask
 
   task automatic commit_reference();
-    ref_sfu_saturated = sfu_saturated;
-    ref_lsu_saturated = lsu_saturated;
     ref_time++;
     for (int w = 0; w < NUM_WARPS; w++) begin
       if (nxt_wait[w] == WAIT_LIMIT && ref_wait[w] != WAIT_LIMIT) ref_full_since[w] = ref_time;

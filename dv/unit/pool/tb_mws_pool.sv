@@ -17,7 +17,7 @@ module tb_mws_pool
   localparam int unsigned RESET_AT = CYCLES / 2;
   localparam int unsigned NO_WARP = 32'hFFFF_FFFF;
   localparam int unsigned WAKE_CYCLES = 4;
-  localparam int unsigned NUM_CLASSES = 4;
+  localparam int unsigned NUM_CLASSES = 5;
 
   typedef enum int unsigned {
     SLOT_FREE,
@@ -146,22 +146,38 @@ module tb_mws_pool
     return head[w] && !ref_head_prev[w] && ref_unfetched[w] && (long_pending[w] || long_other[w]);
   endfunction
 
-  // Classes: woken in the last 4 cycles, aged, woken earlier, the rest
-  function automatic int unsigned priority_class(int unsigned w);
-    if (ref_wake[w] && ref_waited[w] < WAKE_CYCLES) return 0;
-    if (ref_waited[w] >= PROMOTE_AGE_LIMIT) return 1;
-    if (ref_wake[w]) return 2;
-    return 3;
+  function automatic bit aged_candidate(int unsigned w);
+    return exp_candidate[w] && ref_waited[w] >= PROMOTE_AGE_LIMIT;
   endfunction
 
-  // The first two classes go by time as a candidate, then all by launch order
+  // The aged candidate of its scheduler that has waited longest
+  function automatic bit overdue(int unsigned w);
+    if (!aged_candidate(w)) return 1'b0;
+    for (int unsigned x = 0; x < NUM_WARPS; x++) begin
+      if (x == w || sched_of(x) != sched_of(w) || !aged_candidate(x)) continue;
+      if (ref_waited[x] > ref_waited[w]) return 1'b0;
+      if (ref_waited[x] == ref_waited[w] && launch_order[x] < launch_order[w]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Classes: overdue, woken in the last 4 cycles, aged, woken earlier, the rest
+  function automatic int unsigned priority_class(int unsigned w);
+    if (overdue(w)) return 0;
+    if (ref_wake[w] && ref_waited[w] < WAKE_CYCLES) return 1;
+    if (ref_waited[w] >= PROMOTE_AGE_LIMIT) return 2;
+    if (ref_wake[w]) return 3;
+    return 4;
+  endfunction
+
+  // The first three classes go by time as a candidate, then all by launch order
   function automatic bit ranks_ahead(int unsigned w, int unsigned other);
     int unsigned class_w;
     int unsigned class_other;
     class_w     = priority_class(w);
     class_other = priority_class(other);
     if (class_w != class_other) return class_w < class_other;
-    if (class_w <= 1 && ref_waited[w] != ref_waited[other])
+    if (class_w <= 2 && ref_waited[w] != ref_waited[other])
       return ref_waited[w] > ref_waited[other];
     return launch_order[w] < launch_order[other];
   endfunction
@@ -408,8 +424,8 @@ module tb_mws_pool
           if (x == w || sched_of(x) != sched_of(w) || !exp_candidate[x]) continue;
           if (exp_promote[x] == exp_promote[w]) continue;
           if (ref_restarted[x] || !ref_stayed[x]) n_restart_meet++;
-          if ((ref_restarted[x] || !ref_stayed[x]) && priority_class(x) == 0) n_restart_tie++;
-          if (priority_class(x) == 1 && exp_promote[w]) n_restart_aged++;
+          if ((ref_restarted[x] || !ref_stayed[x]) && priority_class(x) == 1) n_restart_tie++;
+          if (priority_class(x) inside {0, 2} && exp_promote[w]) n_restart_aged++;
         end
       end
       if (exp_promote[w]) begin
@@ -417,9 +433,9 @@ module tb_mws_pool
         if (ref_long_seen[w] && !ref_wake[w]) n_release_after_long++;
         promoted[sched_of(w)]++;
         for (int unsigned x = 0; x < NUM_WARPS; x++) begin
-          if (!exp_candidate[x] || exp_promote[x] || priority_class(x) != 1) continue;
-          if (priority_class(w) == 0) n_wake_over_aged++;
-          if (priority_class(w) == 1 && launch_order[x] < launch_order[w]) n_aged_by_wait++;
+          if (!exp_candidate[x] || exp_promote[x] || priority_class(x) != 2) continue;
+          if (priority_class(w) == 1) n_wake_over_aged++;
+          if (priority_class(w) inside {0, 2} && launch_order[x] < launch_order[w]) n_aged_by_wait++;
         end
       end
       if (!head[w] && !long_pending[w] && long_other[w] && held_long(w) && !ref_active[w] &&
@@ -507,8 +523,8 @@ module tb_mws_pool
     if (n_landing_release == 0 || n_restart == 0) n_missing++;
     if (n_restart_promote == 0) n_missing++;
 
-    $display("promotions fresh wake %0d aged %0d wake %0d other %0d, pairs %0d", n_class[0],
-             n_class[1], n_class[2], n_class[3], n_pair);
+    $display("promotions overdue %0d fresh wake %0d aged %0d wake %0d other %0d, pairs %0d",
+             n_class[0], n_class[1], n_class[2], n_class[3], n_class[4], n_pair);
     $display("fresh wake over aged %0d, aged by wait over an older warp %0d", n_wake_over_aged,
              n_aged_by_wait);
     $display("launches direct %0d queued %0d, demotions long %0d barrier %0d exit %0d", n_direct,
