@@ -17,7 +17,10 @@ of their fixes added S19 to S23. A review of the registered fetch request
 port, counter events and register file write port found no fault. A review
 of the hold of warps released without a head, the fix of S18, added S24 to
 S27, and a review of the restart of candidates without a head, the fix of
-S27, added S28. Every fix below is part of the Malvasia-WS Interface
+S27, added S28. A review of three later changes, the fetch of a variant B
+warp with one plain entry left, the cap of three collectors for SFU and LSU
+work in every cycle and the promotion of the longest-waiting aged candidate
+ahead of fresh wakes, added S29 and S30. Every fix below is part of the Malvasia-WS Interface
 Specification and the Malvasia-WS Microarchitecture. The last column names
 the tests that cover each case.
 Every one of them is in the suite that ``make test`` runs, and they passed in
@@ -421,14 +424,47 @@ test that covers it.
        only its first-4-cycle class with one 2-bit count per warp, was not
        taken, because it moves the miss onto the other wake candidate.
      - ``release_restart_order`` (variant A, seed 2)
+   * - S29
+     - In variant B both schedulers issue in one cycle, and the warp of
+       scheduler 1 issues the single plain entry it held at the start of the
+       cycle. It is then both a warp that issues and, under the new fetch
+       rule, a waiting active warp. When the alternation gives the choice to
+       the waiting warps, the pointer chooses it, the scheduler bit neither
+       decides nor changes, and the alternation counts a meeting of the warp
+       with itself. Section 3.5 said the bit decides whenever both schedulers
+       issue a warp that can be chosen and one of them is chosen.
+     - Low
+     - Section 3.5 states that such a warp is also a waiting active warp in
+       that cycle, that the bit decides only when the alternation gives the
+       choice to the warps that issue, and that it keeps its value when the
+       pointer chooses. The testbench follows that text. Taking the issuing
+       warps out of the register path would put the issue outputs on it.
+     - ``fetch_meet`` (variant B, seed 1)
+   * - S30
+     - One slot frees while an aged candidate waits and a load wakes warp W.
+       The overdue candidate takes the slot, and with single free slots this
+       can repeat while aged candidates wait, so W is not active 4 cycles
+       after its write although a slot was free. The requirement reads that a
+       woken warp becomes eligible within 4 cycles when an active slot is
+       free.
+     - Medium
+     - Kept. Without the overdue candidate ahead of fresh wakes, warps that
+       keep waking can hold every freed slot and a candidate waits without a
+       bound in freed slots. Section 9.4 states that a slot the overdue
+       candidate takes is not free for the wake, and the wake bound is judged
+       that way. ``wake_vs_aged`` now reaches a wake that meets two free slots
+       while an aged candidate waits. The narrower reading is listed in the
+       known issues.
+     - ``wake_vs_aged`` (variant A), ``aged_order``, the wake-bound and
+       overdue-bound assertions
 
 3. Cases That Held
 ==================
 
 The reviews of the scheduling fixes (S16 to S23), of the registered fetch
 request port, counter events and register file write port, of the hold of
-warps released without a head and of the restart of candidates without a
-head also worked the following cases through the rules and found no fault.
+warps released without a head, of the restart of candidates without a
+head and of the three changes of S29 and S30 also worked the following cases through the rules and found no fault.
 The review of the registered ports found no case to add to the findings. The
 following table lists each case with the test that covers it, or says that
 it was checked by reading only.
@@ -573,6 +609,44 @@ it was checked by reading only.
        drain.
      - ``exit_loads_outstanding``, ``load_error_after_exit``, reading only
        for the restart
+   * - The single entry fetched for in variant B is always a plain
+       instruction, so no branch, exit or barrier takes effect while its
+       request is outstanding. A taken branch empties the buffer. After a
+       halt or exit a parked or arriving response is dropped.
+     - ``halt_parked_fetch`` (variant B, seeds 1 and 2), ``park_full_drop``
+       (variant B)
+   * - Variant A fetch is unchanged by the new rule, because with one
+       scheduler no park slot opens the register path for a warp with one
+       entry.
+     - The variant A tests of fetch and park
+   * - A warp demoted with one plain entry is still requested in its
+       demotion cycle, and its response parks for the whole load latency.
+       No throughput is lost and no deadlock follows, because a response for
+       an empty buffer never needs the park.
+     - ``aged_order`` (variant B, 1.673 instructions per cycle against
+       1.631 before the change)
+   * - Collector cap: places are checked at selection and a follower's place
+       appears only from the next cycle, with one selection per scheduler per
+       cycle, so no more than 3 collectors of a scheduler hold SFU or LSU
+       work. A collector that takes both places counts once. A collector
+       freed by a reserved pipe cannot be taken by the other pipe, which is
+       then at its quota of 2.
+     - ``quota_cap``, ``cap_alu_share``, ``cap_load_share``,
+       ``lsu_stall_follower``, the collector-occupancy check of the
+       testbench
+   * - Promotion pick: with one free slot only the overdue candidate is
+       promoted, with two the overdue candidate and the first fresh wake.
+       Other wake, launch and release candidates never pass an aged one.
+       Two candidates that age in one cycle are ordered by launch age, and a
+       restarted candidate ranks behind a warp that entered in the same
+       cycle, in the design and in the checker.
+     - ``aged_order``, ``aged_promotion``, ``double_wake``, the overdue-bound
+       assertion
+   * - The new promotion bound holds, because an aged candidate can only be
+       passed by candidates that aged earlier. The 16-cycle issue bound under
+       the cap rests on the exemption of section 9.4 and on the place
+       reservation of the top warp.
+     - ``cap_load_share`` (variant A, seed 1), the issue-bound assertion
 
 4. Malvasia-LSU
 ===============
