@@ -326,7 +326,8 @@ Test                         Situation counted
                              warp starves on a tag.
 ``reserve_halt``             A load error on the starving warp with the largest
                              wait count of its scheduler.
-``wake_vs_aged``             A judged wake with an aged candidate waiting.
+``wake_vs_aged``             A judged wake with two slots free and the overdue
+                             candidate waiting.
 ``aged_order``               A candidate reaching the aged limit, and a free slot
                              with an overdue candidate waiting.
 ``record_push_order``        A zero-mask launch into a slot below a ready record
@@ -724,7 +725,9 @@ overdue candidate ranks ahead, and any other candidate of the scheduler that
 may be aged in that cycle stands for it, counted once. Wake candidates in their
 first cycles as candidates rank ahead when they became candidates no later
 than one cycle after the warp. Other aged, barrier-release and launch
-candidates never do. Otherwise the case is counted but not judged.
+candidates never do. Otherwise the case is counted but not judged. The
+``POOL`` lines also count the judged wakes that had two slots free with the
+overdue candidate ahead.
 Heads that are guarded, control, illegal or from a failed fetch pair are left
 out, because the shadow cannot decide their readiness, and so are warps at a
 barrier whose release the trace has not shown.
@@ -734,9 +737,13 @@ result in the cycle before its candidate bit rose. The cycle of the rise and
 the cycle before that one count as well, because the trace bit can move by a
 cycle. A warp at a barrier whose release the trace has not shown also counts
 as a wake candidate, since it may have been released before its load was
-written. Every other candidate is a barrier-release or launch candidate. A
-release shows when a warp at a barrier becomes a candidate without such a
-wait, and it marks every warp of that workgroup at the barrier as released.
+written. A pending warp outside a barrier whose buffer is empty, which
+happens after an elided head demoted it on selection, has no head to judge.
+It counts as waiting while a load or SFU result of it is outstanding, so a
+write that lands before its head makes it a wake candidate. Every other
+candidate is a barrier-release or launch candidate. A release shows when a
+warp at a barrier becomes a candidate without such a wait, and it marks every
+warp of that workgroup at the barrier as released.
 
 The checker reads ``warp_candidate`` and ``warp_dep_ready`` of the trace
 interface as the Interface Specification, section 14, defines them. It uses
@@ -787,6 +794,13 @@ collectors in one scheduler fail the test once per run of cycles, and the
 message names the warps and notes a dependency-ready ALU head. ``quota_cap``
 fails when a scheduler never reaches three. The ``COLLECTORS`` lines give, per
 scheduler, the largest count, the cycles at three and the cycles over three.
+
+A head that needs an SFU or LSU place, as an SFU instruction, a load or store
+or a follower of one, also counts as saturated in a cycle in which 3
+collectors of its scheduler take SFU or LSU places and the request port of
+the other of the two pipes shows valid high and ready low. The count is taken
+from the pool checker's collector shadow at the cycle start. A head that needs
+places of both pipes counts as saturated when either of them does.
 
 A load is saturated when no tag is offered to its scheduler. The checker
 counts the tags in use from the issue trace and the response port, and finds
@@ -843,19 +857,38 @@ failed, so the bound is reached.
 5.6 Fetch and Shared Dispatch Order
 -----------------------------------
 
-The order monitor keeps a model of each warp's instruction buffer from the
-launch PC, the fetch responses and the issue events. A warp can be chosen for
-the port in a cycle when it issues, is live, shows no request outstanding and
-the issue empties its buffer or leaves an entry without control effect. A
-fetch meeting is a cycle in which both schedulers issue such a warp. It is
-judged when no other live warp waits with an empty buffer, and the request of
-the next cycle must then come from the scheduler that the alternation
-favours. The parity of the alternation is taken from the first judged
-meeting, and every meeting, judged or not, changes it. A taken branch, a fault,
-a load error or a response with both park slots taken ends the judging,
-because the buffer model no longer holds. In
-``make test ONLY='^fetch_meet$'`` all 77 (seed 1) and 87 (seed 2) meetings
-were judged, and the schedulers won them in turn.
+The order monitor keeps a model of each warp's instruction buffer and of the
+two park slots from the launch PC, the fetch responses and the issue events.
+In every cycle it forms two sides. The issuing side holds each warp that
+issues, is live, shows no request outstanding, and whose issue empties its
+buffer or leaves an entry without control effect. The waiting side holds each
+live active warp without a request outstanding whose buffer is empty or, in
+variant B, holds one entry without control effect while a park slot is free.
+A warp that issues such a single entry is on both sides. When both sides are
+present the two take turns, starting with the issuing side after reset. On the
+turn of the issuing side, a warp of each scheduler (a fetch meeting) is
+decided by the bit, which starts with scheduler 0 and changes at every such
+decision. On the turn of the waiting side the bit keeps its value. The
+request of the next cycle must come from the warp or side that these rules
+give. Choices among waiting warps alone are not judged, because the rotating
+pointer is not modelled. A taken branch, a fault, a load error or a response
+with both park slots taken ends the judging, because the buffer model no
+longer holds.
+
+The following table gives the figures of
+``make test ONLY='^fetch_meet$' VARIANT=b``.
+
+=====================================  ============  ============
+Figure                                 Seed 1        Seed 2
+=====================================  ============  ============
+Fetch meetings                         77            87
+Decided by the bit                     75            87
+Meetings with a waiting warp           2             0
+Other turns judged                     201           179
+=====================================  ============  ============
+
+In both meetings of seed 1 with a waiting warp, the waiting warp was one of
+the two meeting warps, which issued its single entry, and the pointer chose.
 
 For the shared SFU and LSU dispatch registers the monitor keeps each warp's
 selected instructions in program order until they show at their pipe port.
@@ -1100,23 +1133,32 @@ Test                 Figure                           Variant A     Variant B
 Every test           Longest candidate wait           11,861        3,128
 ===================  ===============================  ============  ============
 
-The overdue candidate now takes the first free slot of its scheduler (section
-9.4 of the Interface Specification), and the longest candidate waits did not
-change with it. The following table gives the ``PERF`` figures of ``make
-test`` on the RTL with the overdue candidate, seed 1.
+The overdue candidate now takes the first free slot of its scheduler
+(section 9.4 of the Interface Specification), SFU and LSU places are capped
+at three collectors (section 9.2), and in variant B a warp left with one plain
+entry is asked for from registers (section 3.5). The following table gives the
+``PERF`` figures of ``make test`` on that RTL, seed 1.
 
 ===========================  ===================  ============  ============
 Test                         Figure               Variant A     Variant B
 ===========================  ===================  ============  ============
+``perf_conv8``               Instructions per     0.953         1.706
+                             cycle
+``perf_conv16``              Instructions per     0.967         1.795
+                             cycle
+``perf_conv32``              Instructions per     0.949         1.760
+                             cycle
 ``starvation_intermittent``  ``candidate_wait``   11,861        0
-``perf_conv32``              ``candidate_wait``   7,357         2,675
+``perf_conv32``              ``candidate_wait``   7,357         2,659
 ``quota_cap``                ``long_collectors``  3             3 / 3
 ===========================  ===================  ============  ============
 
-In the variant A runs every free-slot cycle with an aged candidate went to the
-overdue candidate (6 cycles in ``starvation_intermittent`` and 24 in
-``perf_conv32``). The long waits therefore come from active warps that keep
-their slots, not from the promotion order.
+``perf_conv8`` now meets its target in variant B and has left the
+known-issues list. The longest candidate waits of variant A stay at 11,861
+cycles in ``starvation_intermittent`` and 7,357 cycles in ``perf_conv32``.
+They belong to warps launched late, which wait for active warps to leave. In
+those runs every free-slot cycle with an aged candidate went to the overdue
+candidate, so no rule for the freed slots can shorten these waits.
 
 Every test of the list passes, except those that the known-issues list of the
 repository names with their reasons. In the same run ``make coverage`` reached
@@ -1492,11 +1534,13 @@ table, so the load tags stay the only limit. A fill of the window at the start o
 every warp waiting on its first load, which took variant B below the target,
 so ``joint_loads`` leaves the window unfilled.
 
-``joint_random_mix`` fails in variant A, seed 1, on the pool check: at cycle
-17438 aged candidates (warp 10 after 95 cycles as a candidate) are passed by a
-barrier-release candidate and by later promotions, against the promotion order
-of the Malvasia-WS Interface Specification, section 9.1. The data checks pass.
-It is listed in ``dv/known_issues.txt``.
+``joint_random_mix`` failed in variant A, seed 1, on the pool check, which
+saw aged candidates passed by a barrier-release candidate at cycle 17438. The
+fault was in the checker. It classed a warp without a head, demoted by an
+elided head, from the next instruction in program order, and so took a wake
+candidate for a barrier-release one (section 5.1 gives the corrected rule).
+The run passes with the corrected checker. The timing of the run has changed
+with the RTL since then, so the original situation is not reproduced.
 
 The eleven runs of the list take about 3 min 30 s of ``make test ONLY='^joint_'``
 on 2 jobs, each run 13 to 62 s.

@@ -80,20 +80,27 @@ module mws_tb_order_monitor
   logic [PC_W-1:0] fetch_pc    [NUM_WARPS];
 
   // The buffer model holds while nothing outside it happens: no branch, no
-  // fault, no dropped response. Otherwise meetings are no longer counted
+  // fault, no dropped response. Otherwise choices are no longer known
   // exactly, and judging stops.
   bit              fetch_known;
+  bit              issue_turn;
+  int              favoured;
   int unsigned     meetings;
   int unsigned     meetings_judged;
   int unsigned     meetings_waiting;
+  int unsigned     pointer_meetings;
+  int unsigned     self_meetings;
+  int unsigned     turns_judged;
   logic            hit_meeting;
   int unsigned     meeting_wins           [NUM_SCHED];
-  int              fetch_phase;
-  bit              expect_winner;
-  logic [WARP_W-1:0] expect_warps         [2];
-  int unsigned     expect_meeting;
   int              fetch_errors;
   string           fetch_stop;
+
+  // Choice of the cycle before, judged on the request of this cycle
+  bit                 expect_choice;
+  bit                 expect_bit;
+  bit [NUM_WARPS-1:0] expect_warps;
+  string              expect_rule;
 
   // ---------------------------------------------------------------------------
   // Dispatch state per warp
@@ -120,9 +127,13 @@ module mws_tb_order_monitor
     meetings         = 0;
     meetings_judged  = 0;
     meetings_waiting = 0;
+    pointer_meetings = 0;
+    self_meetings    = 0;
+    turns_judged     = 0;
     foreach (meeting_wins[s]) meeting_wins[s] = 0;
-    fetch_phase      = -1;
-    expect_winner    = 1'b0;
+    issue_turn       = 1'b1;
+    favoured         = 0;
+    expect_choice    = 1'b0;
     fetch_errors     = 0;
     fetch_stop       = "";
     tie_phase        = -1;
@@ -142,30 +153,43 @@ module mws_tb_order_monitor
     return taken;
   endfunction
 
+  // In variant B an active warp left with one entry without control effect
+  // waits for the port like an empty one while a park slot is free
+  function automatic bit plain_single(int unsigned w);
+    logic [7:0] opcode;
+    if (NUM_SCHED == 1 || entries[w] != 1 || !trace.warp_active[w] || parks_taken() >= 2) return 1'b0;
+    opcode = opcode_at(fetch_pc[w] - 1'b1);
+    return !is_control(opcode) || opcode == OP_NOP;
+  endfunction
+
   function automatic void stop_fetch(string reason);
     if (fetch_known) fetch_stop = $sformatf("%s at cycle %0d", reason, cycle);
     fetch_known = 1'b0;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Fetch meetings
+  // Fetch choice
   // ---------------------------------------------------------------------------
   // A warp that issues can be chosen for the port when it is live, has no
   // request outstanding and the issue empties its buffer or leaves an entry
-  // without control effect. Two such warps of the two schedulers in one cycle
-  // are a meeting. The port is held ready in these tests, so every meeting
-  // is followed by a choice, and with no other warp waiting for the port the
-  // request of the next cycle belongs to the favoured scheduler.
+  // without control effect. A waiting active warp has an empty buffer or, in
+  // variant B, one plain entry with a park slot free, and a warp that issues
+  // that entry is on both sides. Issuing and waiting warps take turns when
+  // both are present, and the issuing side goes first after reset. On the
+  // issuing side the bit picks between two schedulers and changes, and on
+  // the waiting side the pointer picks and the bit keeps its value. The port
+  // is held ready in these tests, so a choice is made in every such cycle
+  // and shows as the request of the next cycle.
   always @(posedge trace.clk) begin
-    bit              choosable [NUM_SCHED];
-    logic [WARP_W-1:0] warp;
-    logic [7:0]      opcode;
-    logic [7:0]      left_behind;
-    bit              issuing   [NUM_WARPS];
-    bit              waiting;
-    bit              written;
-    int              favoured;
-    int              winner;
+    bit                 choosable [NUM_SCHED];
+    logic [WARP_W-1:0]  warp;
+    logic [7:0]         opcode;
+    logic [7:0]         left_behind;
+    bit                 issuing   [NUM_WARPS];
+    bit [NUM_WARPS-1:0] issue_side;
+    bit [NUM_WARPS-1:0] wait_side;
+    bit                 written;
+    int                 winner;
 
     hit_meeting <= 1'b0;
     if (!trace.rst_n) begin
@@ -175,25 +199,24 @@ module mws_tb_order_monitor
         parked[w]      = 1'b0;
         entries[w]     = 0;
       end
-      expect_winner = 1'b0;
+      expect_choice = 1'b0;
+      issue_turn    = 1'b1;
+      favoured      = 0;
     end else begin
-      // Request that follows a meeting of the cycle before
-      if (expect_winner) begin
-        expect_winner = 1'b0;
-        if (!ic_req_valid || (ic_req_warp != expect_warps[0] && ic_req_warp != expect_warps[1])) begin
+      // Request that follows the choice of the cycle before
+      if (expect_choice) begin
+        expect_choice = 1'b0;
+        if (!ic_req_valid || !expect_warps[ic_req_warp]) begin
           fetch_errors++;
-          $display("ERROR order: fetch meeting of warps %0d and %0d at cycle %0d, next request valid %b warp %0d",
-                   expect_warps[0], expect_warps[1], cycle - 1, ic_req_valid, ic_req_warp);
-        end else begin
-          winner = int'(ic_req_warp[0]);
+          $display("ERROR order: fetch choice at cycle %0d by %s allows warps 0x%08h, next request valid %b warp %0d",
+                   cycle - 1, expect_rule, expect_warps, ic_req_valid, ic_req_warp);
+        end else if (expect_bit) begin
+          winner = int'(ic_req_warp) % NUM_SCHED;
           meeting_wins[winner]++;
-          if (fetch_phase < 0) fetch_phase = (winner + int'(expect_meeting)) % 2;
-          favoured = (fetch_phase + int'(expect_meeting)) % 2;
-          if (winner != favoured) begin
-            fetch_errors++;
-            $display("ERROR order: fetch meeting %0d at cycle %0d went to scheduler %0d, expected %0d by alternation",
-                     expect_meeting, cycle - 1, winner, favoured);
-          end
+          meetings_judged++;
+          hit_meeting <= 1'b1;
+        end else begin
+          turns_judged++;
         end
       end
 
@@ -201,8 +224,9 @@ module mws_tb_order_monitor
       // the cycle after it was chosen
       if (ic_req_valid) outstanding[ic_req_warp] = 1'b1;
 
-      // Issuing warps and their choice
+      // Issuing side
       foreach (issuing[w]) issuing[w] = 1'b0;
+      issue_side = '0;
       for (int s = 0; s < NUM_SCHED; s++) begin
         choosable[s] = 1'b0;
         if (trace.issue_valid[s]) begin
@@ -215,28 +239,45 @@ module mws_tb_order_monitor
           choosable[s] = live[warp] && !outstanding[warp] &&
               !(!trace.issue_elided[s] && opcode inside {OP_EXIT, OP_BRA}) &&
               (entries[warp] == 1 || !is_control(left_behind) || left_behind == OP_NOP);
+          if (choosable[s]) issue_side[warp] = 1'b1;
         end
       end
 
-      if (NUM_SCHED > 1 && choosable[0] && choosable[1]) begin
-        waiting = 1'b0;
-        foreach (live[w]) begin
-          if (live[w] && !issuing[w] && !outstanding[w] && entries[w] == 0) waiting = 1'b1;
+      // Waiting side
+      wait_side = '0;
+      foreach (live[w]) begin
+        if (!live[w] || outstanding[w] || !trace.warp_active[w]) continue;
+        if (entries[w] == 0 && !issuing[w] || plain_single(w)) wait_side[w] = 1'b1;
+      end
+
+      if (issue_side != '0) begin
+        bit meeting;
+        meeting = NUM_SCHED > 1 && choosable[0] && choosable[NUM_SCHED-1];
+        if (ic_req_valid && !ic_req_ready) stop_fetch("fetch choice while the port is stalled");
+        if (meeting) begin
+          meetings++;
+          if (wait_side != '0) meetings_waiting++;
+          if ((issue_side & wait_side) != '0) self_meetings++;
         end
-        if (ic_req_valid && !ic_req_ready) stop_fetch("fetch meeting while the port is stalled");
         if (fetch_known && fetch_enable) begin
-          if (waiting) begin
-            meetings_waiting++;
+          expect_choice = 1'b1;
+          expect_bit    = 1'b0;
+          if (wait_side != '0 && !issue_turn) begin
+            expect_warps = wait_side;
+            expect_rule  = "the pointer";
+            if (meeting) pointer_meetings++;
+          end else if (meeting) begin
+            expect_warps = '0;
+            expect_warps[trace.issue_warp[favoured]] = 1'b1;
+            expect_bit  = 1'b1;
+            expect_rule = $sformatf("the bit for scheduler %0d", favoured);
+            favoured    = (favoured + 1) % NUM_SCHED;
           end else begin
-            meetings_judged++;
-            hit_meeting <= 1'b1;
-            expect_winner   = 1'b1;
-            expect_warps[0] = trace.issue_warp[0];
-            expect_warps[1] = trace.issue_warp[1];
-            expect_meeting  = meetings;
+            expect_warps = issue_side;
+            expect_rule  = "the issuing side";
           end
         end
-        meetings++;
+        if (wait_side != '0) issue_turn = !issue_turn;
       end
 
       // Buffer model. A parked response is written in the first cycle that
@@ -435,9 +476,9 @@ module mws_tb_order_monitor
   end
 
   function automatic void report();
-    $display("ORDER fetch meetings %0d, judged %0d, with another warp waiting %0d, won by scheduler 0 %0d and 1 %0d%s",
-             meetings, meetings_judged, meetings_waiting, meeting_wins[0],
-             (NUM_SCHED > 1) ? meeting_wins[NUM_SCHED-1] : 0,
+    $display("ORDER fetch meetings %0d, decided by the bit %0d, with a waiting warp %0d (its own %0d, taken by the pointer %0d), won by scheduler 0 %0d and 1 %0d, other turns judged %0d%s",
+             meetings, meetings_judged, meetings_waiting, self_meetings, pointer_meetings, meeting_wins[0],
+             (NUM_SCHED > 1) ? meeting_wins[NUM_SCHED-1] : 0, turns_judged,
              fetch_known ? "" : $sformatf(", judging stopped by %s", fetch_stop));
     $display("ORDER shared dispatch moves SFU %0d (%0d against the other scheduler), LSU %0d (%0d), same-cycle ties %0d, requests out of the held order %0d",
              sfu_decisions, sfu_both, lsu_decisions, lsu_both, ties_judged, unmatched);

@@ -256,6 +256,7 @@ module mws_tb_pool_check
   int unsigned aged_passes     [NUM_WARPS];
 
   bit          wake_aged_seen  [NUM_WARPS];
+  bit          wake_two_free   [NUM_WARPS];
 
   // Ranking ages of the cycle before, ahead of any restart by a write in it,
   // the unbroken run of the trace candidate bit and the cycle of a load error
@@ -305,6 +306,7 @@ module mws_tb_pool_check
   int unsigned alu_issue_no_tag;
   int unsigned reserve_halts;
   int unsigned wake_aged_checked;
+  int unsigned wake_overdue_checked;
   int unsigned aged_tracked_count;
   int unsigned longest_candidate;
   int unsigned longest_wait;
@@ -529,6 +531,7 @@ module mws_tb_pool_check
     alu_issue_no_tag      = 0;
     reserve_halts         = 0;
     wake_aged_checked     = 0;
+    wake_overdue_checked  = 0;
     aged_tracked_count    = 0;
     longest_candidate     = 0;
     longest_wait          = 0;
@@ -580,6 +583,13 @@ module mws_tb_pool_check
       if (d.reads[k] && long_pending[w][d.src[k]]) return 1'b1;
     end
     return d.writes_vector && long_pending[w][d.dst];
+  endfunction
+
+  // A pending warp whose buffer emptied when an elided head demoted it has no
+  // head to judge, and waits while any load or SFU result of it is
+  // outstanding. Warps at a barrier are classed by their release instead.
+  function automatic bit headless_wait(int unsigned w, bit empty);
+    return empty && !trace.warp_active[w] && !at_barrier[w] && long_pending[w] != '0;
   endfunction
 
   function automatic bit uses_register(decoded_t d, int unsigned r);
@@ -654,6 +664,18 @@ module mws_tb_pool_check
     return count + int'(overdue);
   endfunction
 
+  // The overdue candidate that ranked_ahead counts for a fresh wake
+  function automatic bit overdue_ahead(int unsigned w);
+    for (int x = 0; x < NUM_WARPS; x++) begin
+      if (x == w || scheduler_of(x) != scheduler_of(w) || !is_candidate(x)) continue;
+      if (fresh_wake(x, least_age[x]) && least_age[x] + 1 >= least_age[w] ||
+          fresh_wake(x, candidate_age[x]) && candidate_age[x] + 1 >= least_age[w])
+        continue;
+      if (candidate_age[x] + 1 >= AGED_RUN) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit barrier_candidate_in(int unsigned s);
     for (int x = 0; x < NUM_WARPS; x++) begin
       if (scheduler_of(x) == s && is_candidate(x) && at_barrier[x]) return 1'b1;
@@ -674,16 +696,30 @@ module mws_tb_pool_check
     return NUM_SCHED == 1 || tags_free >= 2 || s == favoured_scheduler();
   endfunction
 
-  // A load is saturated only when no tag is offered to its scheduler. Free
+  // A load is also saturated when no tag is offered to its scheduler. Free
   // tags held by the reservation, a missing collector or a missing place are
-  // not saturation.
+  // not saturation, with one exception. While 3 collectors take SFU or LSU
+  // places, a head that needs a place of one of the two pipes, itself or as
+  // a follower, counts as saturated when the other pipe's port is stalled.
   function automatic bit pipe_saturated(int unsigned w, decoded_t d);
     int unsigned s;
-    s = scheduler_of(w);
+    pipe_t       behind;
+    bit          sfu_stalled;
+    bit          lsu_stalled;
+    bit          needs_sfu;
+    bit          needs_lsu;
+    s           = scheduler_of(w);
+    behind      = follows(w);
+    sfu_stalled = sfu_req_valid && !sfu_req_ready;
+    lsu_stalled = lsu_req_valid && !lsu_req_ready;
+    needs_sfu   = d.sfu || behind == PIPE_SFU;
+    needs_lsu   = d.load || d.store || behind == PIPE_LSU;
     if (!d.legal || d.control) return 1'b0;
-    if (d.sfu) return sfu_req_valid && !sfu_req_ready;
-    if (d.store) return lsu_req_valid && !lsu_req_ready;
-    if (d.load) return (lsu_req_valid && !lsu_req_ready) || !tag_offered(s);
+    if (long_places(s) >= LONG_PLACES && (needs_sfu && lsu_stalled || needs_lsu && sfu_stalled))
+      return 1'b1;
+    if (d.sfu) return sfu_stalled;
+    if (d.store) return lsu_stalled;
+    if (d.load) return lsu_stalled || !tag_offered(s);
     return alu_req_valid[s] && !alu_req_ready[s];
   endfunction
 
@@ -898,8 +934,8 @@ module mws_tb_pool_check
         woken_sfu[w]    = 1'b0;
         released[w]     = 1'b0;
         long_written[w] = '0;
-        head_waits[w]   = live[w] && uses_long(w, decode_at(head_pc[w]));
         buffer_empty[w] = fetch_pc[w] == head_pc[w];
+        head_waits[w]   = live[w] && (uses_long(w, decode_at(head_pc[w])) || headless_wait(w, buffer_empty[w]));
         headless_sure[w]  = 1'b0;
         headless_maybe[w] = 1'b0;
         long_landed[w]  = 1'b0;
@@ -1347,6 +1383,7 @@ module mws_tb_pool_check
         if (trace.warp_active[w]) begin
           if (wake_applies[w]) wake_checked++;
           if (wake_applies[w] && wake_aged_seen[w]) wake_aged_checked++;
+          if (wake_applies[w] && wake_two_free[w]) wake_overdue_checked++;
           wake_armed[w] = 1'b0;
         end else if (!live[w]) begin
           wake_armed[w] = 1'b0;
@@ -1357,11 +1394,15 @@ module mws_tb_pool_check
             report_candidates(scheduler_of(w));
             wake_checked++;
             if (wake_aged_seen[w]) wake_aged_checked++;
+            if (wake_two_free[w]) wake_overdue_checked++;
           end
           wake_armed[w] = 1'b0;
         end else begin
           ahead = ranked_ahead(w);
-          if (free_slots(scheduler_of(w)) > ahead && ahead <= 1) wake_applies[w] = 1'b1;
+          if (free_slots(scheduler_of(w)) > ahead && ahead <= 1) begin
+            wake_applies[w] = 1'b1;
+            if (ahead == 1 && overdue_ahead(w)) wake_two_free[w] = 1'b1;
+          end
           if (aged_waiting(scheduler_of(w))) wake_aged_seen[w] = 1'b1;
           if (aged_launch_waiting(scheduler_of(w))) wake_launch_aged[w] = 1'b1;
         end
@@ -1617,6 +1658,7 @@ module mws_tb_pool_check
         wake_armed[w]     = 1'b1;
         wake_applies[w]   = 1'b0;
         wake_aged_seen[w] = aged_waiting(scheduler_of(w));
+        wake_two_free[w]  = 1'b0;
         wake_restarted[w]   = 1'b0;
         wake_launch_aged[w] = aged_launch_waiting(scheduler_of(w));
         wake_start[w]     = int'(cycle);
@@ -1965,6 +2007,7 @@ module mws_tb_pool_check
              follower_stalls, tag_starved_both, tag_starved_full, alu_issue_no_tag, reserve_halts);
     $display("POOL wakes with aged candidates %0d, aged tracked %0d, longest candidate %0d cycles",
              wake_aged_checked, aged_tracked_count, longest_candidate);
+    $display("POOL wakes judged beside the overdue candidate with two slots free %0d", wake_overdue_checked);
     $display("POOL overdue candidates judged with a free slot %0d, beside a halt %0d, not surely aged %0d",
              overdue_checks, overdue_halted, overdue_unsure);
     $display("POOL longest candidate wait to promotion %0d cycles (warp %0d)", longest_wait,

@@ -1916,8 +1916,8 @@ module tb
           tb_fail("no load error on the longest-waiting starving warp");
       end
       "wake_vs_aged": begin
-        if (u_pool_check.wake_aged_checked == 0)
-          tb_fail("no wake met a free slot with an aged candidate waiting");
+        if (u_pool_check.wake_overdue_checked == 0)
+          tb_fail("no wake met two free slots with the overdue candidate waiting");
       end
       "aged_order": begin
         if (u_pool_check.aged_tracked_count == 0) tb_fail("no candidate reached the aged limit");
