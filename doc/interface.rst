@@ -228,8 +228,9 @@ before other pending ones. A rotating pointer orders the waiting warps within
 each group, those with an empty buffer and, in variant B, the active ones with
 one such entry alike. It starts at slot 0 after reset and moves past each warp
 that it chooses. A warp that issues in the current cycle alternates with the
-waiting active warps when both are present, and it goes first at the first
-such meeting after reset. In variant B a warp that issues its single entry
+waiting active warps: in every cycle in which both are present and a warp is
+chosen, the turn passes to the other group, and the warps that issue go first
+at the first such meeting after reset. In variant B a warp that issues its single entry
 held at the start of the cycle is also a waiting active warp in that cycle,
 so it can meet itself, and the pointer can choose it. In variant B, when both
 schedulers issue a warp that can be chosen and the alternation gives the
