@@ -218,18 +218,26 @@ in the current cycle. A warp that issues can be chosen when the issue empties
 its buffer, or when the entry left behind is an instruction without control
 effect (``CTRL_NOP``) and without a fetch fault, which the warp is expected to
 issue next. A branch or exit that takes effect is not followed by a choice.
-One warp is chosen per cycle and only while the port is free or transfers in
-that cycle. Active-pool warps, and pending warps without a head that are
-fetched with them (section 9.1), are served before other pending ones. A
-rotating pointer orders the warps with an empty buffer within each group. It
-starts at slot 0 after reset and moves past each warp chosen from an empty
-buffer. A warp that issues in the current cycle alternates with the waiting
-active warps when both are present, and it goes first at the first such
-meeting after reset. In variant B, when both schedulers issue a warp that can
-be chosen and one of the two is chosen, a bit decides which. It starts with
-scheduler 0 after reset and changes each time such a choice is made, so the
-two schedulers win these choices in turn. The other warp can be chosen in a
-later cycle.
+In variant B an active-pool warp can also be chosen when its buffer holds
+exactly one entry at the start of the cycle, that entry is an instruction
+without control effect and without a fetch fault, and at least one park slot
+is free at the start of the cycle. One warp is chosen per cycle and only while
+the port is free or transfers in that cycle. Active-pool warps, and pending
+warps without a head that are fetched with them (section 9.1), are served
+before other pending ones. A rotating pointer orders the waiting warps within
+each group, those with an empty buffer and, in variant B, the active ones with
+one such entry alike. It starts at slot 0 after reset and moves past each warp
+that it chooses. A warp that issues in the current cycle alternates with the
+waiting active warps: in every cycle in which both are present and a warp is
+chosen, the turn passes to the other group, and the warps that issue go first
+at the first such meeting after reset. In variant B a warp that issues its single entry
+held at the start of the cycle is also a waiting active warp in that cycle,
+so it can meet itself, and the pointer can choose it. In variant B, when both
+schedulers issue a warp that can be chosen and the alternation gives the
+choice to the warps that issue, a bit decides which. It starts with scheduler
+0 after reset and changes each time it decides, so the two schedulers win
+these choices in turn. When the pointer chooses, the bit keeps its value. The
+other warp can be chosen in a later cycle.
 
 A response whose warp holds an entry at the start of the cycle waits in one
 of two park slots. A parked response is written into the buffer in a cycle in
@@ -900,17 +908,26 @@ judged as for any other warp.
 Each scheduler promotes up to two candidates per cycle into free active slots,
 in this order:
 
-1. Wake candidates in their first 4 cycles as candidates, longest-waiting
+1. The overdue candidate, which is the longest-waiting aged candidate of the
+   scheduler. A scheduler has at most one overdue candidate in a cycle.
+2. Wake candidates in their first 4 cycles as candidates, longest-waiting
    first.
-2. Aged candidates, which have been candidates for 64 cycles or more,
-   longest-waiting first.
-3. Other wake candidates, oldest first.
-4. Barrier-release and launch candidates, oldest first.
+3. Other aged candidates, longest-waiting first.
+4. Other wake candidates, oldest first.
+5. Barrier-release and launch candidates, oldest first.
 
-Longest-waiting means the most consecutive cycles as a candidate, and the
-oldest on a tie. Oldest means earliest launched. A launched warp skips the
-pending pool only when a slot is free and no candidate is waiting (section
+An aged candidate has been a candidate for 64 cycles or more, which means that
+it is a candidate in the current cycle and was one in each of the 64 cycles
+before it. Longest-waiting means the most consecutive cycles as a candidate,
+and the oldest on a tie. Oldest means earliest launched. A launched warp skips
+the pending pool only when a slot is free and no candidate is waiting (section
 7.1).
+
+A slot is free for promotion in cycle *t* when fewer than 8 warps of the
+scheduler hold an active slot in cycle *t* (``warp_active``, section 14). A
+slot left in cycle *t* counts as free from cycle *t* + 1. A candidate promoted
+in cycle *t* holds its active slot from cycle *t* + 1. When exactly one slot is
+free, only the first candidate in the order above is promoted.
 
 9.2 Readiness
 -------------
@@ -939,17 +956,14 @@ of one, and an LSU place when it is a load or store or a follower of one. A
 place of a pipe is available to it when both of these hold:
 
 * Fewer than 2 collectors of the scheduler take a place of that pipe.
-* Fewer than 3 collectors of the scheduler take a counted place. A place of
-  the SFU or the LSU is counted in a cycle when the request port of that pipe
-  showed valid high and ready low in the previous cycle.
+* Fewer than 3 collectors of the scheduler take a place of the SFU or of the
+  LSU. A collector that takes both places counts once.
 
-A stalled SFU or LSU therefore holds at most 2 collectors per scheduler, and a
-pipe that takes its requests keeps both of its places. While both pipes refuse
-requests, they get no more than 3 places between them, so a collector of the
-scheduler is left for other instructions. Places taken while a pipe still
-took its requests stay with their instructions when it stalls, so the two
-pipes can still hold all 4 collectors of a scheduler for a while. The issue
-bound counts such cycles as saturated (section 9.4).
+Both conditions hold in every cycle, whatever the state of the pipes. No more
+than 3 collectors of a scheduler therefore hold SFU or LSU instructions, or
+held followers of them, in any cycle, and a collector of the scheduler is
+always left for other instructions. Each pipe holds at most 2 collectors per
+scheduler.
 
 A warp whose head is bound for a collector and that still has an older SFU or
 LSU instruction in a collector waits behind it, and is not dependency-ready,
@@ -1038,9 +1052,16 @@ collector, the collectors count as saturated in a cycle in which no collector
 of the warp's scheduler is free, or every free one is reserved for another
 warp (section 9.3). A collector turns around in 3 cycles at best and bank
 reads serialize, so collectors that hold instructions waiting on their banks
-or their pipes cannot serve 8 warps within the bound. A free tag that the load
-tag reservation holds for another warp does not count as saturation, and
-neither does a missing place.
+or their pipes cannot serve 8 warps within the bound. For an instruction that
+needs an SFU or LSU place, its pipe also counts as saturated in a cycle in
+which 3 collectors of the scheduler take SFU or LSU places and the other of
+the two pipes is saturated. For a follower its pipe is the pipe of the place
+it needs, and an instruction that needs places of both pipes counts as
+saturated when either of them does. The other pipe is saturated here when its
+request port shows valid high and ready low. The cap of 3 (section 9.2) then
+leaves the instruction's pipe a single place, which 8 warps cannot share
+within the bound. A free tag that the load tag reservation holds for another warp does
+not count as saturation, and neither does any other missing place.
 
 The following bounds hold and are checked by assertions:
 
@@ -1055,12 +1076,24 @@ The following bounds hold and are checked by assertions:
   its scheduler is free for it. A slot is free for it when, in one of the
   cycles *t* + 1 to *t* + 3, the free slots of the scheduler outnumber the
   candidates ranked ahead of it and at most one candidate ranks ahead. In
-  those cycles only wake candidates that became candidates up to 3 cycles
-  earlier, and older wake candidates that became candidates in the same
-  cycle, rank ahead of it (section 9.1). For a warp without a head, the
-  bound runs from the last load or SFU write of the warp before its head
-  arrives, whichever result its head reads, because each such write restarts
-  it (section 9.1).
+  those cycles only the overdue candidate, wake candidates that became
+  candidates up to 3 cycles earlier, and older wake candidates that became
+  candidates in the same cycle, rank ahead of it (section 9.1). For a warp
+  without a head, the bound runs from the last load or SFU write of the warp
+  before its head arrives, whichever result its head reads, because each such
+  write restarts it (section 9.1).
+* In every cycle in which a slot of a scheduler is free for promotion and the
+  scheduler has an aged candidate, its overdue candidate is promoted in that
+  cycle and holds an active slot from the next cycle (section 9.1).
+
+Aged candidates are therefore promoted in the order in which they aged, at
+least one in each cycle in which a slot of their scheduler is free. A
+candidate that has aged, and stays a candidate without a restart (section
+9.1), is promoted no later than in the (*n* + 1)-th cycle with a free slot of
+its scheduler, counted from the cycle in which it aged. Here *n* is the number
+of aged candidates ranked ahead of it in that cycle, which aged before it or
+in the same cycle and are older. It is smaller than the number of pending
+warps of the scheduler.
 
 The first two bounds hold when ``CTRL.ISSUE_EN`` stays 1 and neither the pipe
 of the head instruction nor, for an instruction bound for a collector, the

@@ -41,9 +41,13 @@ Component                    Role
 ``mws_tb_port_monitor``      Forwards pipe requests and completions to the model.
 ``mws_tb_protocol_check``    Handshake, latency and tag rules of every port.
 ``mws_tb_invariant_check``   Ready-warp bound, pool consistency and watchdogs.
-``mws_tb_pool_check``        Wake, dependency-ready and aged-candidate bounds,
-                             place limits, the load tag reservation, launch
-                             slot choice and the pool cover points.
+``mws_tb_pool_check``        Wake, dependency-ready and overdue-candidate
+                             bounds, promotion order, place limits, the load
+                             tag reservation, launch slot choice and the pool
+                             cover points.
+``mws_tb_collector_check``   Collectors of each scheduler that hold SFU or LSU
+                             work, from the issue trace and the pipe request
+                             ports (section 5.4).
 ``mws_tb_perf``              Issue and ALU counts over the measured window.
 ``mws_tb_meet_monitor``      Requests that meet in one cycle, their checks and
                              cover points (section 6).
@@ -322,8 +326,10 @@ Test                         Situation counted
                              warp starves on a tag.
 ``reserve_halt``             A load error on the starving warp with the largest
                              wait count of its scheduler.
-``wake_vs_aged``             A judged wake with an aged candidate waiting.
-``aged_order``               A candidate reaching the aged limit.
+``wake_vs_aged``             A judged wake with two slots free and the overdue
+                             candidate waiting.
+``aged_order``               A candidate reaching the aged limit, and a free slot
+                             with an overdue candidate waiting.
 ``record_push_order``        A zero-mask launch into a slot below a ready record
                              while the fault queue is full.
 ``quota_cap``                A cycle with three collectors of a scheduler taking
@@ -651,8 +657,11 @@ Dependency-ready bound              An active warp dependency-ready in every cyc
                                     collector, the collectors are saturated in the
                                     window (section 5.4).
 Place limits                        No selection takes a third place of a pipe, or
-                                    a place while three collectors take counted
-                                    places (section 5.4).
+                                    an SFU or LSU place while three collectors
+                                    take such places (section 5.4).
+Collector occupancy                 No more than three collectors of a scheduler
+                                    hold SFU or LSU work in any cycle (section
+                                    5.4).
 Tag reservation                     No warp takes a load tag while the reservation
                                     holds for another warp (section 5.4).
 Wake bound                          Section 5.1.
@@ -660,9 +669,9 @@ Aged order                          No candidate below the aged limit, other tha
                                     a wake candidate in its first cycles, is
                                     promoted while a candidate above it is left
                                     waiting.
-Aged limit                          The longest-waiting aged candidate enters the
-                                    active pool within 3 cycles of a free slot
-                                    that no fresh wake candidate wants.
+Overdue bound                       Section 5.8.
+Promotion count                     No more candidates are promoted in a cycle
+                                    than the scheduler has free slots in it.
 Aged passes                         Once a candidate is aged, no more promotions
                                     pass it than there were candidates waiting
                                     longer at that time.
@@ -711,10 +720,14 @@ than 4 cycles after the write.
 
 The bound applies only when a free active slot is left for the warp. In one of
 the three cycles after the write, the scheduler's free slots must exceed the
-candidates ranked ahead of the warp, with at most one ranked ahead. Only wake
-candidates in their first cycles as candidates rank ahead, when they became
-candidates no later than one cycle after the warp. Aged, barrier-release and
-launch candidates never do. Otherwise the case is counted but not judged.
+candidates ranked ahead of the warp, with at most one ranked ahead. The
+overdue candidate ranks ahead, and any other candidate of the scheduler that
+may be aged in that cycle stands for it, counted once. Wake candidates in their
+first cycles as candidates rank ahead when they became candidates no later
+than one cycle after the warp. Other aged, barrier-release and launch
+candidates never do. Otherwise the case is counted but not judged. The
+``POOL`` lines also count the judged wakes that had two slots free with the
+overdue candidate ahead.
 Heads that are guarded, control, illegal or from a failed fetch pair are left
 out, because the shadow cannot decide their readiness, and so are warps at a
 barrier whose release the trace has not shown.
@@ -724,9 +737,13 @@ result in the cycle before its candidate bit rose. The cycle of the rise and
 the cycle before that one count as well, because the trace bit can move by a
 cycle. A warp at a barrier whose release the trace has not shown also counts
 as a wake candidate, since it may have been released before its load was
-written. Every other candidate is a barrier-release or launch candidate. A
-release shows when a warp at a barrier becomes a candidate without such a
-wait, and it marks every warp of that workgroup at the barrier as released.
+written. A pending warp outside a barrier whose buffer is empty, which
+happens after an elided head demoted it on selection, has no head to judge.
+It counts as waiting while a load or SFU result of it is outstanding, so a
+write that lands before its head makes it a wake candidate. Every other
+candidate is a barrier-release or launch candidate. A release shows when a
+warp at a barrier becomes a candidate without such a wait, and it marks every
+warp of that workgroup at the barrier as released.
 
 The checker reads ``warp_candidate`` and ``warp_dep_ready`` of the trace
 interface as the Interface Specification, section 14, defines them. It uses
@@ -761,10 +778,29 @@ they are not judged as skipped records.
 ----------------------------------------------
 
 For each collector the pool checker knows the pipe of its instruction and,
-for a follower, the pipe it waits behind. A place is counted against the cap
-of three when the request port of its pipe showed valid high and ready low in
-the previous cycle. Each selection is checked against the place rules of
-section 9.2 on the collectors of the cycle start.
+for a follower, the pipe it waits behind. Each selection is checked against
+the place rules of section 9.2 on the collectors of the cycle start. A
+collector that takes an SFU and an LSU place counts once against the cap of
+three, whatever the state of the pipes.
+
+The collector check keeps a second, independent shadow. A selection that is
+neither elided nor a control instruction takes a collector from the next
+cycle. The collector is free again in the cycle in which the request port of
+its pipe shows the instruction as a new request, because the dispatch register
+is loaded in the cycle before. A collector holds SFU or LSU work while it
+holds an SFU instruction, a load or a store, or a follower selected while an
+older SFU or LSU instruction of its warp was in a collector. Four such
+collectors in one scheduler fail the test once per run of cycles, and the
+message names the warps and notes a dependency-ready ALU head. ``quota_cap``
+fails when a scheduler never reaches three. The ``COLLECTORS`` lines give, per
+scheduler, the largest count, the cycles at three and the cycles over three.
+
+A head that needs an SFU or LSU place, as an SFU instruction, a load or store
+or a follower of one, also counts as saturated in a cycle in which 3
+collectors of its scheduler take SFU or LSU places and the request port of
+the other of the two pipes shows valid high and ready low. The count is taken
+from the pool checker's collector shadow at the cycle start. A head that needs
+places of both pipes counts as saturated when either of them does.
 
 A load is saturated when no tag is offered to its scheduler. The checker
 counts the tags in use from the issue trace and the response port, and finds
@@ -821,19 +857,38 @@ failed, so the bound is reached.
 5.6 Fetch and Shared Dispatch Order
 -----------------------------------
 
-The order monitor keeps a model of each warp's instruction buffer from the
-launch PC, the fetch responses and the issue events. A warp can be chosen for
-the port in a cycle when it issues, is live, shows no request outstanding and
-the issue empties its buffer or leaves an entry without control effect. A
-fetch meeting is a cycle in which both schedulers issue such a warp. It is
-judged when no other live warp waits with an empty buffer, and the request of
-the next cycle must then come from the scheduler that the alternation
-favours. The parity of the alternation is taken from the first judged
-meeting, and every meeting, judged or not, changes it. A taken branch, a fault,
-a load error or a response with both park slots taken ends the judging,
-because the buffer model no longer holds. In
-``make test ONLY='^fetch_meet$'`` all 77 (seed 1) and 87 (seed 2) meetings
-were judged, and the schedulers won them in turn.
+The order monitor keeps a model of each warp's instruction buffer and of the
+two park slots from the launch PC, the fetch responses and the issue events.
+In every cycle it forms two sides. The issuing side holds each warp that
+issues, is live, shows no request outstanding, and whose issue empties its
+buffer or leaves an entry without control effect. The waiting side holds each
+live active warp without a request outstanding whose buffer is empty or, in
+variant B, holds one entry without control effect while a park slot is free.
+A warp that issues such a single entry is on both sides. When both sides are
+present the two take turns, starting with the issuing side after reset. On the
+turn of the issuing side, a warp of each scheduler (a fetch meeting) is
+decided by the bit, which starts with scheduler 0 and changes at every such
+decision. On the turn of the waiting side the bit keeps its value. The
+request of the next cycle must come from the warp or side that these rules
+give. Choices among waiting warps alone are not judged, because the rotating
+pointer is not modelled. A taken branch, a fault, a load error or a response
+with both park slots taken ends the judging, because the buffer model no
+longer holds.
+
+The following table gives the figures of
+``make test ONLY='^fetch_meet$' VARIANT=b``.
+
+=====================================  ============  ============
+Figure                                 Seed 1        Seed 2
+=====================================  ============  ============
+Fetch meetings                         77            87
+Decided by the bit                     75            87
+Meetings with a waiting warp           2             0
+Other turns judged                     201           179
+=====================================  ============  ============
+
+In both meetings of seed 1 with a waiting warp, the waiting warp was one of
+the two meeting warps, which issued its single entry, and the pointer chose.
 
 For the shared SFU and LSU dispatch registers the monitor keeps each warp's
 selected instructions in program order until they show at their pipe port.
@@ -866,6 +921,31 @@ others follow in index order. Round 4 raises ``done_ready`` for one cycle in
 five, and an offer must still be shown at the end of each gap while
 completions remain.
 
+5.8 Overdue Bound
+-----------------
+
+The pool checker ranks the candidates of each cycle by their consecutive
+cycles with ``warp_candidate`` high, counting the current cycle. A candidate
+is aged in its 65th such cycle. A write that restarts a candidate without a
+head (Interface Specification, section 9.1) sets its count to one in the next
+cycle. Where the fetch shadow cannot tell whether the head had arrived, both
+counts are kept, and a candidate is surely aged only on the lower one.
+
+In every cycle in which a scheduler has fewer than 8 bits of ``warp_active``
+set and a surely aged candidate, the checker requires its overdue candidate in
+``warp_active`` in the next cycle. The overdue candidate is the aged candidate
+with the highest count, the earliest launched on a tie. Where the two counts
+leave several warps as the possible overdue candidate, the promotion of any of
+them is accepted. A cycle in which one of them takes a load error response is
+not judged, because the warp halts in that cycle. The ``POOL`` lines give the
+cycles judged, those left out for a halt, and the free-slot cycles with a
+candidate that is aged only on the higher count.
+
+The checker also keeps the longest wait from the first cycle with ``warp_candidate`` high to the
+promotion, not restarted by a write. It is printed in every ``PERF`` line as
+``candidate_wait``, and ``long_collectors`` gives the largest count of the
+collector check per scheduler.
+
 6. Cover Points
 ===============
 
@@ -897,7 +977,8 @@ Cover property                   Event
 ``c_collectors_full_window``     A dependency-ready wait of 8 cycles or more ends
                                  because no collector is free for the warp.
 ``c_cap_refused``                A dependency-ready warp whose pipe has a place
-                                 left finds three counted places taken.
+                                 left finds three collectors taking SFU or LSU
+                                 places.
 ===============================  =================================================
 
 A write-back meeting four collector reads on one bank is not visible at the
@@ -1052,11 +1133,32 @@ Test                 Figure                           Variant A     Variant B
 Every test           Longest candidate wait           11,861        3,128
 ===================  ===============================  ============  ============
 
-A fresh wake candidate ranks ahead of an aged one (section 9.1 of the
-Interface Specification), so warps that keep waking on their loads can hold
-the active pool while launch candidates wait. In variant A launch candidates
-waited up to 11,861 cycles in ``starvation_intermittent`` and 7,357 cycles in
-``perf_conv32``. The repository's known-issues list names this.
+The overdue candidate now takes the first free slot of its scheduler
+(section 9.4 of the Interface Specification), SFU and LSU places are capped
+at three collectors (section 9.2), and in variant B a warp left with one plain
+entry is asked for from registers (section 3.5). The following table gives the
+``PERF`` figures of ``make test`` on that RTL, seed 1.
+
+===========================  ===================  ============  ============
+Test                         Figure               Variant A     Variant B
+===========================  ===================  ============  ============
+``perf_conv8``               Instructions per     0.953         1.706
+                             cycle
+``perf_conv16``              Instructions per     0.967         1.795
+                             cycle
+``perf_conv32``              Instructions per     0.949         1.760
+                             cycle
+``starvation_intermittent``  ``candidate_wait``   11,861        0
+``perf_conv32``              ``candidate_wait``   7,357         2,659
+``quota_cap``                ``long_collectors``  3             3 / 3
+===========================  ===================  ============  ============
+
+``perf_conv8`` now meets its target in variant B and has left the
+known-issues list. The longest candidate waits of variant A stay at 11,861
+cycles in ``starvation_intermittent`` and 7,357 cycles in ``perf_conv32``.
+They belong to warps launched late, which wait for active warps to leave. In
+those runs every free-slot cycle with an aged candidate went to the overdue
+candidate, so no rule for the freed slots can shorten these waits.
 
 Every test of the list passes, except those that the known-issues list of the
 repository names with their reasons. In the same run ``make coverage`` reached
@@ -1433,11 +1535,13 @@ table, so the load tags stay the only limit. A fill of the window at the start o
 every warp waiting on its first load, which took variant B below the target,
 so ``joint_loads`` leaves the window unfilled.
 
-``joint_random_mix`` fails in variant A, seed 1, on the pool check: at cycle
-17438 aged candidates (warp 10 after 95 cycles as a candidate) are passed by a
-barrier-release candidate and by later promotions, against the promotion order
-of the Malvasia-WS Interface Specification, section 9.1. The data checks pass.
-It is listed in ``dv/known_issues.txt``.
+``joint_random_mix`` failed in variant A, seed 1, on the pool check, which
+saw aged candidates passed by a barrier-release candidate at cycle 17438. The
+fault was in the checker. It classed a warp without a head, demoted by an
+elided head, from the next instruction in program order, and so took a wake
+candidate for a barrier-release one (section 5.1 gives the corrected rule).
+The run passes with the corrected checker. The timing of the run has changed
+with the RTL since then, so the original situation is not reproduced.
 
 The eleven runs of the list take about 3 min 30 s of ``make test ONLY='^joint_'``
 on 2 jobs, each run 13 to 62 s.

@@ -47,8 +47,6 @@ module mws_issue_checker
     input logic                      alu_saturated,
     input logic                      sfu_saturated,
     input logic                      lsu_saturated,
-    input logic                      sfu_saturated_q,
-    input logic                      lsu_saturated_q,
 
     input logic                   issue_valid,
     input logic   [   WARP_W-1:0] issue_warp,
@@ -165,14 +163,18 @@ module mws_issue_checker
   ) < COLL_LSU_QUOTA)
   else $error("issue %0d: LSU quota exceeded", SCHED);
 
-  // Places of pipes that refused a request last cycle leave a collector free
+  // A collector holding both places counts once
   a_long_cap :
   assert property (issue_to_coll && (issue_entry.pipe == PIPE_SFU || issue_entry.pipe == PIPE_LSU ||
                                      (pick & warp_long) != '0)
                    |-> $countones(
-      (sfu_place & {COLL_PER_SCHED{sfu_saturated_q}}) | (lsu_place & {COLL_PER_SCHED{lsu_saturated_q}})
+      sfu_place | lsu_place
   ) < COLL_LONG_QUOTA)
   else $error("issue %0d: SFU and LSU places exceed the cap", SCHED);
+
+  a_long_places :
+  assert property ($countones(sfu_place | lsu_place) <= COLL_LONG_QUOTA)
+  else $error("issue %0d: every collector takes an SFU or LSU place", SCHED);
 
   a_load_tag :
   assert property (issue_to_coll && issue_entry.iclass == CLASS_LOAD |-> tag_avail)
@@ -233,15 +235,29 @@ module mws_issue_checker
   // request, no tag offered for a load, or no collector free for it. A missing
   // place or a free tag held for another warp does not restart it. A wait
   // behind the follower rule restarts it too, as the bound exempts it.
+  // While the cap of three is reached and one long pipe stalls, the pipe of
+  // the other place counts as saturated too, because its single place cannot
+  // serve every warp within the bound.
+  logic                              cap_reached;
+  logic [LOCAL_WARPS-1:0]            place_sfu;
+  logic [LOCAL_WARPS-1:0]            place_lsu;
+  logic [LOCAL_WARPS-1:0]            cap_stall;
   logic [LOCAL_WARPS-1:0]            behind_wait;
   logic [LOCAL_WARPS-1:0]            saturated;
   logic [LOCAL_WARPS-1:0]            exempt;
   logic [LOCAL_WARPS-1:0][AGE_W-1:0] bound_age;
 
+  assign cap_reached = $countones(sfu_place | lsu_place) >= COLL_LONG_QUOTA;
+  assign place_sfu = needs_sfu | (coll_bound & behind_sfu);
+  assign place_lsu = needs_lsu | (coll_bound & behind_lsu);
+
+  assign cap_stall = {LOCAL_WARPS{cap_reached}} &
+      ((place_sfu & {LOCAL_WARPS{lsu_saturated}}) | (place_lsu & {LOCAL_WARPS{sfu_saturated}}));
+
   always_comb begin
     for (int i = 0; i < LOCAL_WARPS; i++) begin
       saturated[i] = (needs_sfu[i] && sfu_saturated) || (needs_lsu[i] && lsu_saturated) ||
-          (needs_tag[i] && lack_tag[i]) || miss_coll[i] ||
+          (needs_tag[i] && lack_tag[i]) || miss_coll[i] || cap_stall[i] ||
           (coll_bound[i] && !needs_sfu[i] && !needs_lsu[i] && alu_saturated);
     end
   end
