@@ -230,8 +230,12 @@ Test                         Var.     Seeds  Covers
 ``reserve_halt``             A        3      S10. Load error on the warp that holds
                                              the tag reservation. The SFU is held
                                              until all 32 load tags are in use.
-``wake_vs_aged``             A        1      S11. Load wakes meet freed slots with
-                                             aged candidates waiting (section 9.1).
+``wake_vs_aged``             A        1      S11. 32 warps on short loads keep the
+                                             pool full and the candidates aged.
+                                             Demotions at issue and at a line's
+                                             arrival free two slots in one cycle
+                                             as a load wakes a warp (sections 9.1,
+                                             9.4).
 ``aged_order``               A, B     1      S12. 32 warps, 300-cycle loads and 16
                                              ALU instructions per load keep every
                                              candidate aged.

@@ -3,17 +3,18 @@
 ; Load wakes meeting freed slots with aged candidates
 ; =============================================================================
 
-; Thirty-two warps loop on a 150-cycle load, eight independent ALU
-; instructions and the use of the load, so warps keep leaving the active pool
-; and loads keep waking pending warps. Launch and wake candidates wait long
-; enough to be aged, so a slot that frees as a load wakes a warp is also
-; wanted by an aged candidate.
-.knob lsu_latency_min=150
-.knob lsu_latency_max=150
+; Thirty-two warps loop on two short loads, so the active pool is always full
+; and nearly every candidate turns aged before it is promoted. The first load
+; is used by the next instruction of its fetch line, and its warp leaves the
+; pool two cycles after the issue. The second load is used across a line
+; boundary, and its warp leaves when the next line arrives. The two kinds of
+; departure fall in one cycle now and then, and a load wake landing just
+; before then finds two slots free with the overdue candidate waiting.
+.knob lsu_latency_min=10
+.knob lsu_latency_max=16
 .knob max_cycles=100000
 
 start:  s2r r0, lane
-        movi r1, 3
         s2r r2, warp
         movi r3, 32
         movi r4, 0x70000
@@ -21,20 +22,17 @@ start:  s2r r0, lane
         iadd r2, r2, r0
         movi r20, 0
         movi r21, 0
-        movi r22, 8
+        movi r22, 16
+        movi r23, 0
 wloop:  ld r5, [r2+0]
-        iadd r10, r0, r1
-        iadd r11, r0, r1
-        iadd r12, r0, r1
-        iadd r13, r0, r1
-        iadd r14, r0, r1
-        iadd r15, r0, r1
-        iadd r16, r0, r1
-        iadd r17, r0, r1
         iadd r20, r20, r5
+        iadd r10, r0, r0
+        ld r6, [r2+0]
+        iadd r21, r21, r6
         iaddi r22, r22, -1
-        isetp.gt p1, r22, r21
+        isetp.gt p1, r22, r23
         @p1 bra wloop
+        iadd r20, r20, r21
         st [r2+0], r20
         exit
 
