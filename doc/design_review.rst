@@ -453,8 +453,9 @@ test that covers it.
        bound in freed slots. Section 9.4 states that a slot the overdue
        candidate takes is not free for the wake, and the wake bound is judged
        that way. ``wake_vs_aged`` now reaches a wake that meets two free slots
-       while an aged candidate waits. The narrower reading is listed in the
-       known issues.
+       while an aged candidate waits. ``elided_two_writes`` no longer
+       reaches the same situation from a restarting write and is listed in
+       the known issues, as is the narrower reading.
      - ``wake_vs_aged`` (variant A), ``aged_order``, the wake-bound and
        overdue-bound assertions
 
