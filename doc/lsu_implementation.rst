@@ -165,7 +165,8 @@ jobs at a load average of 30 to 50. The slacks, the router DRC count and the
 routed nets are from ``make pnr-check``, and the proof of the routed netlist
 is from ``make equiv-pnr``. The hold margin column gives the margin of hold
 repair of each run (section 3.5). The wires between the blocks are not part of
-any figure here.
+any figure here. The line tracker and the AXI manager were laid out again on
+4 threads with the hold repair of section 3.5.
 
 =======================  =======  ============  =====  ===========  =================  ================  ===  ==================  ========  =============  =============
 Block                    Cells    Die           Util.  Hold margin  Setup WC, BC (ps)  Hold WC, BC (ps)  DRC  Nets routed         Wall      ``pnr-check``  ``equiv-pnr``
@@ -174,8 +175,8 @@ Block                    Cells    Die           Util.  Hold margin  Setup WC, BC
 ``mws_lsu_bank_sched``   12,935   59 x 59 um    51 %   20 ps        +580.1, +874.8     +45.1, +19.1      0    13,920 of 13,920    2.5 min   pass           equal
 ``mws_lsu_smem``         12,438   180 x 200 um  38 %   20 ps        +1679.1, +1840.2   +39.1, +7.6       0    14,192 of 14,192    2.5 min   pass           equal
 ``mws_lsu_coalescer``    11,364   55 x 55 um    52 %   20 ps        +608.1, +883.6     +54.5, +19.0      0    12,563 of 12,563    2.1 min   pass           equal
-``mws_lsu_tracker``      44,547   113 x 113 um  50 %   5 ps         +414.9, +789.9     +23.7, +6.5       0    45,753 of 45,753    3.9 min   pass           equal
-``mws_lsu_axi``          7,971    56 x 56 um    34 %   5 ps         +681.9, +921.5     +29.9, +5.2       0    9,163 of 9,163      1.2 min   pass           equal
+``mws_lsu_tracker``      53,667   113 x 113 um  56 %   20 ps        +394.8, +780.1     +40.2, +19.1      0    54,873 of 54,873    3.8 min   pass           equal
+``mws_lsu_axi``          10,128   56 x 56 um    40 %   20 ps        +682.9, +921.9     +53.1, +16.9      0    11,320 of 11,320    1.4 min   pass           equal
 ``mws_lsu_assembly``     112,220  173 x 173 um  51 %   20 ps        +527.0, +837.3     +44.9, +18.6      0    113,372 of 113,372  15.9 min  pass           equal
 ``mws_lsu_csr``          4,514    37 x 37 um    52 %   20 ps        +905.1, +1037.3    +50.8, +18.4      0    4,634 of 4,634      1.1 min   pass           equal
 ``mws_lsu_glue``         36       20 x 20 um    3 %    20 ps        +1099.2, +1126.3   +40.8, +21.0      0    49 of 49            0.6 min   pass           equal
@@ -185,11 +186,10 @@ Every block reached the end of the flow and passes ``make pnr-check`` and
 ``make equiv-pnr``, with no router DRC violation, every signal net routed and
 no negative setup or hold slack at WC and BC. ``make pnr-check BLOCK=lsu``
 passed all 111 checks of the 9 blocks. The tightest setup slack is that of the
-line tracker (+414.9 ps at WC), on a path from the line record input
+line tracker (+394.8 ps at WC), on a path from the line record input
 (``line.rec``) through the hazard compare to the ``events.table_stall``
 output, which runs from a unit input to a unit output. The tightest hold slack
-is +5.2 ps, that of the AXI manager at BC, on a path from the R intake register
-to the ``axi.r_data`` output.
+is +7.6 ps, that of the shared memory at BC.
 
 Hold buffers make up most of the growth from the synthesized cells. The
 utilization of the shared memory counts its macros.
@@ -197,12 +197,12 @@ utilization of the shared memory counts its macros.
 3.5 Hold Margin
 ---------------
 
-Every block is laid out with the 20 ps hold margin of ``syn/config.mk`` except
-two. The line tracker and the AXI manager hold their read table and channel
-registers through feedback muxes, and 9,293 and 2,289 of their ends missed the
-margin before repair. At 20 ps hold repair stopped at its cap of buffers in
-both, and BC hold failed after detailed route. The following table gives the
-two failing runs.
+Every block is laid out with the 20 ps hold margin of ``syn/config.mk``. The
+line tracker and the AXI manager hold their read table and channel registers
+through feedback muxes, and 9,293 and 2,289 of their ends missed the margin
+before repair. With the flow's own hold repair, which stops at a cap of
+buffers of 20 % of the cells, BC hold failed after detailed route in both. The
+following table gives the two failing runs.
 
 ========================  =====================  =========================
 Block (margin 20 ps)      Worst hold slack, BC   Total negative hold slack
@@ -211,10 +211,12 @@ Block (margin 20 ps)      Worst hold slack, BC   Total negative hold slack
 ``mws_lsu_axi``           -0.52 ps               -1.08 ps
 ========================  =====================  =========================
 
-``syn/config.mk`` therefore sets a margin of 5 ps for these two blocks
-(``UNIT_HOLD_MARGIN_mws_lsu_tracker`` and ``UNIT_HOLD_MARGIN_mws_lsu_axi``),
-and both pass at that margin. A margin given on the command line
-(``HOLD_SLACK_MARGIN``) still takes precedence.
+``syn/config.mk`` therefore gives these two blocks, as it gives the
+instruction buffer of Malvasia-WS, a second hold repair after the clock tree
+with the cap raised to 50 % (``UNIT_HOLD_BUFFER_PERCENT`` and
+``syn/hold_repair.tcl``). Both then pass at 20 ps, with the figures of
+section 3.4. Before that, both were laid out at a margin of 5 ps, where they
+passed with a BC hold slack of +6.5 ps and +5.2 ps.
 
 4. Sign-off Checks
 ==================

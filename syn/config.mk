@@ -112,21 +112,25 @@ export PLACE_PINS_ARGS ?= -min_distance 1 -min_distance_in_tracks
 # Timing repair
 # -----------------------------------------------------------------------------
 # Hold is repaired to a slack of 20 ps, because detailed route moved a register
-# loop of one unit 0.3 ps below zero at BC where no margin was set. Where nearly
-# every register holds its value through a mux (mws_ibuffer and mws_fault_queue
-# of variant A), hold repair then stops at its buffer cap short of the margin
-# and BC hold fails after route, so these two are laid out with
-# HOLD_SLACK_MARGIN=5 and 0 given on the command line.
-#
-# The line tracker and the AXI manager of Malvasia-LSU hold their tables and
-# channel registers through feedback muxes, and 9,293 and 2,289 of their ends
-# miss the margin before repair. At 20 ps hold repair stopped at its buffer cap
-# in both, and BC hold failed after route by 4.62 ps and 0.52 ps, so these two
-# are repaired to 5 ps.
-UNIT_HOLD_MARGIN_mws_lsu_tracker = 5
-UNIT_HOLD_MARGIN_mws_lsu_axi     = 5
+# loop of one unit 0.3 ps below zero at BC where no margin was set.
+export HOLD_SLACK_MARGIN = 20
 
-export HOLD_SLACK_MARGIN = $(or $(UNIT_HOLD_MARGIN_$(MWS_TOP)),20)
+# Some blocks hold nearly every register through a feedback mux, so most of
+# their ends need a hold buffer: the instruction buffer of the core, and the
+# line tracker and AXI manager of Malvasia-LSU, whose tables and channel
+# registers miss the margin at 9,293 and 2,289 ends before repair. Hold repair
+# stopped at its default cap of 20 % of the cells in these, and BC hold failed
+# after route (mws_ibuffer of variant A by 4.03 ps, mws_lsu_tracker by 4.62 ps,
+# mws_lsu_axi by 0.52 ps). They get a second hold repair after the clock tree
+# with the cap raised (hold_repair.tcl).
+UNIT_HOLD_BUFFER_PERCENT_mws_ibuffer     = 50
+UNIT_HOLD_BUFFER_PERCENT_mws_lsu_tracker = 50
+UNIT_HOLD_BUFFER_PERCENT_mws_lsu_axi     = 50
+
+ifneq ($(UNIT_HOLD_BUFFER_PERCENT_$(MWS_TOP)),)
+  export MWS_HOLD_BUFFER_PERCENT = $(UNIT_HOLD_BUFFER_PERCENT_$(MWS_TOP))
+  export POST_CTS_TCL            = $(dir $(DESIGN_CONFIG))hold_repair.tcl
+endif
 
 # -----------------------------------------------------------------------------
 # Port delays after the clock tree
