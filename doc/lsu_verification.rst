@@ -167,8 +167,9 @@ fixed-latency AXI and ready high, and fails when a figure misses its target.
 7. Results
 ==========
 
-The figures below were measured by ``make test BLOCK=lsu``, seed 1. All 72
-runs of the list pass, 69 top-level runs and 3 of the unit testbench. The following table
+The figures below were measured by ``make test BLOCK=lsu``, seed 1. All 74
+runs of the list pass, 71 top-level runs and 3 of the unit testbench. The
+following table
 gives the figures of section 5.6 of the specification.
 
 =============================================  ===========  ==========
@@ -500,5 +501,8 @@ faults, each in 18 s or less.
 10. Not Run
 ===========
 
-The following checks of the requirements have not been run on Malvasia-LSU
-yet: synthesis, layout, equivalence of a netlist and netlist simulation.
+Synthesis, layout, equivalence and netlist simulation of the LSU are given in
+the Malvasia-LSU Synthesis and Layout Report. The protocol models of section
+11 of the Malvasia-LSU Interface Specification run with ``make model``,
+outside CI. A layout of the whole block, and therefore a simulation of a whole
+routed netlist, has not been made.

@@ -23,15 +23,25 @@ Both variants are built from one source tree, with the following sizes.
 
 ## Release
 
-Malvasia-WS is at release 1.0. It contains the RTL of both variants (`rtl/`), the
-testbench, reference model, proofs and mutant table (`dv/`), the constraints
-and layout settings (`syn/`), the register header (`sw/mws_regs.h`), the tool
-flow (`tools/`) and the documents below. Every check of the requirements was
-run on the RTL of this release: lint, elaboration, tests, coverage, formal
-proofs and mutants by `.ci/run`, and synthesis, unit-by-unit layout, sign-off,
-equivalence and netlist simulation of both variants by the make targets below.
-The results, what was not run and the known issues follow. Malvasia-LSU is
-new in this tree and not yet released (see its section).
+This tree is release 1.1. It holds Malvasia-WS, changed since release 1.0 in
+three rules listed below, and the first release of Malvasia-LSU. Each block
+has its RTL (`rtl/`, the LSU in `rtl/lsu/`), testbench, reference model,
+proofs and mutant table (`dv/`), constraints and layout settings (`syn/`),
+register header (`sw/`) and documents (`doc/`), and both share the tool flow
+(`tools/`). The checks of the requirements were run on the RTL of this
+release: lint, elaboration, tests, coverage, formal proofs and mutants of
+both blocks by `.ci/run`, the joint test of the two blocks by `make test`, and
+synthesis, unit-by-unit layout, sign-off, equivalence and netlist simulation
+by the make targets below. The results, what was not run and the known issues
+of each block follow.
+
+Malvasia-WS changed in the following rules since release 1.0. Each was
+reviewed by a reviewer who had no part in it (Design Review, cases S29 and
+S30).
+
+- Fetch, variant B: a warp left with one plain instruction buffer entry can be asked for from registers while a park slot is free, so a warp that loses the fetch port in the cycle of its issue is asked for in the next cycle. `perf_conv8` in variant B now meets its target.
+- Collector cap: no more than 3 collectors of a scheduler hold SFU or LSU work in any cycle, whatever the state of the pipes.
+- Promotion: the candidate that has waited longest among those waiting 64 cycles or more is promoted first, one per scheduler per cycle, so aged candidates are promoted in the order they aged, one with each cycle with a free slot.
 
 ## Block diagram
 
@@ -73,7 +83,7 @@ new in this tree and not yet released (see its section).
 - Two variants from one tree: variant A issues one instruction per cycle, variant B two (even and odd warps).
 - Per-warp PC, two-entry decoded instruction buffers and fetch arbitration to a 128-bit instruction cache port.
 - Scoreboard for 64 vector and 8 predicate registers per warp, with long-latency producers kept apart, ALU result forwarding into collectors and chained accumulation.
-- Two-level scheduler: 8 active slots per scheduler picked greedy-then-oldest with a starvation override, demotion on long-latency waits and barriers, oldest-first promotion with an aged-candidate rule.
+- Two-level scheduler: 8 active slots per scheduler picked greedy-then-oldest with a starvation override, demotion on long-latency waits and barriers, promotion of woken warps within 4 cycles and of the longest-waiting aged candidate first.
 - Operand collectors (3 slots each) with oldest-first bank arbitration and a bounded wait, over 1R1W banks tiled from ASAP7 `fakeregfile_128x64` macros. Registers map to bank (register + warp) mod banks.
 - Predication: launch masks, 8 predicate registers per warp, guarded compares merged under the guard, per-lane write masks, elision of fully false instructions.
 - Dispatch over valid/ready ports to a 4-cycle ALU (never stalled), a 12-cycle SFU and an out-of-order LSU with 32 load tags, and per-bank write arbitration of the result buffers.
@@ -89,7 +99,7 @@ The documents are in `doc/`, in reStructuredText.
 - Malvasia-WS and Malvasia-LSU Design Review: the failing cases found in review of both blocks, their fixes and tests.
 - Malvasia-WS Verification Plan: the test plan, with testbench, checkers, cover points and results.
 - Malvasia-WS Synthesis and Layout Report: synthesis, layout, equivalence and netlist simulation.
-- Malvasia-LSU Interface Specification, Malvasia-LSU Microarchitecture, Malvasia-LSU Verification Plan and Malvasia-LSU Synthesis and Layout Report (`doc/lsu_*.rst`).
+- Malvasia-LSU Interface Specification, Microarchitecture, Verification Plan and Synthesis and Layout Report (`doc/lsu_*.rst`).
 
 ## Building and testing
 
@@ -105,9 +115,9 @@ The CI command `.ci/run` runs `lint`, `elab`, `test`, `formal`, `coverage` and
 |-----------------------------------|-----------------------------------------------------------------------------|
 | `lint`                            | Verilator `-Wall` and slang on each variant and on the LSU, waivers in `rtl/lint.vlt` |
 | `elab`                            | Elaboration checks: no latch, loop, undriven or multiply driven net          |
-| `test`                            | Reference-model self-tests, unit testbenches and every top-level test of both blocks |
-| `coverage`                        | Line, branch and cover point figures with Verilator                         |
-| `formal`, `formal-planted`        | SymbiYosys proofs of four units, then each proof with a planted fault       |
+| `test`                            | Reference-model self-tests, unit testbenches, every top-level test of both blocks and the joint tests of the two |
+| `coverage`                        | Line, branch and cover point figures of both blocks with Verilator          |
+| `formal`, `formal-planted`        | SymbiYosys proofs of four units of the core and four of the LSU, then each proof with a planted fault |
 | `mutants`                         | Each row of `dv/mutants/mutants.tsv`, then of `dv/mutants/lsu_mutants.tsv` for the LSU units enabled in `dv/mutants/lsu_enabled_units.txt`, on a scratch copy of the RTL |
 | `mutants-prove`, `mutants-draw`   | Proofs of surviving mutants with eqy, and the draw of new rows              |
 | `synth`                           | Synthesis of one variant at the slow corner (`make synth VARIANT=a`)        |
@@ -121,9 +131,10 @@ The CI command `.ci/run` runs `lint`, `elab`, `test`, `formal`, `coverage` and
 | `gls`                             | Netlist simulation of the smoke test from unknown values                    |
 | `model`                           | Protocol models of the LSU (not in CI, needs the Debian package rumur)      |
 
-`lint`, `elab`, `test`, `mutants` and `mutants-draw` take `BLOCK=ws` or
-`BLOCK=lsu` to work on one block, and both blocks without it. `coverage` and
-`formal` cover Malvasia-WS only. The targets from `synth` to `gls` work on
+`lint`, `elab`, `test`, `coverage`, `formal`, `mutants` and `mutants-draw`
+take `BLOCK=ws` or `BLOCK=lsu` to work on one block, and both blocks without
+it. The joint tests run with the core's tests (`make test BLOCK=ws
+ONLY='^joint_'`). The targets from `synth` to `gls` work on
 Malvasia-WS, or on Malvasia-LSU with `BLOCK=lsu` in place of `VARIANT`
 (`make synth BLOCK=lsu`, `make pnr BLOCK=lsu UNIT=mws_lsu_tracker`). The LSU
 is laid out unit by unit like the core, its eight units and the glue of its
@@ -147,12 +158,20 @@ measured by `make test` on the simulator (seed 1 unless stated).
 
 | Figure (test)                                                 | Target      | Variant A      | Variant B          |
 |---------------------------------------------------------------|-------------|----------------|--------------------|
-| Convolution, 8 warps resident (`perf_conv8`)                  | 0.9 / 1.7   | 0.953 IPC      | 1.697 IPC (missed) |
-| Convolution, 16 warps (`perf_conv16`)                         | 0.9 / 1.7   | 0.955 IPC      | 1.801 IPC          |
-| Convolution, 32 warps (`perf_conv32`)                         | 0.9 / 1.7   | 0.949 IPC      | 1.762 IPC          |
-| ALU busy, 24 warps, 300-cycle loads (`random_loads`, 2 seeds) | 85 %        | 91.0 to 91.5 % | 85.4 to 85.6 %     |
-| Bank-conflict stall, random mix (`perf_random_mix`, 4 seeds)  | 8 % maximum | 1.3 to 1.5 %   | 0.6 to 1.5 %       |
+| Convolution, 8 warps resident (`perf_conv8`)                  | 0.9 / 1.7   | 0.953 IPC      | 1.706 IPC          |
+| Convolution, 16 warps (`perf_conv16`)                         | 0.9 / 1.7   | 0.967 IPC      | 1.795 IPC          |
+| Convolution, 32 warps (`perf_conv32`)                         | 0.9 / 1.7   | 0.949 IPC      | 1.760 IPC          |
+| ALU busy, 24 warps, 300-cycle loads (`random_loads`, 2 seeds) | 85 %        | 91.2 to 91.5 % | 85.3 to 85.6 %     |
+| The same with Malvasia-LSU and AXI memory (`joint_loads`, 2 seeds) | 85 %   | 91.2 to 91.5 % | 85.3 to 85.6 %     |
+| Bank-conflict stall, random mix (`perf_random_mix`, 4 seeds)  | 8 % maximum | 1.3 to 1.5 %   | 0.7 to 1.5 %       |
 | Wake to eligible, slot free (wake-bound checker)              | 4 cycles    | checked        | checked            |
+
+In `joint_loads` every load took 300 cycles from request transfer to response
+transfer at the LSU port, with an AXI latency of 294 cycles from AR to R. The
+longest wait of a promotion candidate, which `make test` prints for every
+test, was 11,861 cycles in `starvation_intermittent` and 7,357 cycles in
+`perf_conv32` (variant A). These are late launches waiting for active warps
+to leave, and every aged candidate took the first free slot.
 
 The synthesis, layout, equivalence and netlist simulation figures below were
 taken on the RTL of this release. The following table summarizes synthesis at
@@ -197,14 +216,14 @@ not run or made:
 
 The failing tests stay in the suite and are listed in `dv/known_issues.txt`.
 
-- Review case S28: a warp without an instruction buffer head is restarted as a wake candidate by each of its load or SFU writes, because the pool cannot tell which result its head reads. Its 4-cycle wake bound therefore runs from its last write before the head arrives (Malvasia-WS Interface Specification, section 9.4), not from the write its head reads, and a wake candidate that entered between the two writes can take a freed slot first (`release_restart_order`, variant A, seed 2).
-- `perf_conv8`, variant B: 1.697 instructions per cycle against the 1.70 target, because a warp not requested ahead of its last issue reaches the registered fetch request port a cycle later and the two schedulers meet on the one request per cycle. Of the fetch orders and park sizes tried, 1.697 is the best.
-- The 16-cycle issue bound holds in `cap_alu_share`, `bank_bound_alu` and `quota_cap` (variant B) only through the rule that counts a cycle without a free collector as saturated (Malvasia-WS Interface Specification, section 9.4). Six ALU warps sharing the one collector left by the cap, or eight warps with sources in one bank, wait up to 24 cycles.
-- The place cap counts only pipes that refused a request in the previous cycle. The SFU shows ready in each cycle in which it accepts, so every fourth cycle its places go uncounted, and in `quota_cap` all four collectors of a scheduler hold SFU and LSU work for 94 cycles (A) and 373 cycles (B). No check fails.
-- No bound is specified for the time a promotion candidate waits for a free slot. A fresh wake candidate ranks ahead of an aged one, so warps that keep waking on their loads can hold the active pool, and launch candidates waited up to 11,861 cycles (`starvation_intermittent`, A) and 7,357 cycles (`perf_conv32`, A) in `make test`. Every warp still completes, once the warps ahead of it exit.
-- The write bound of the result buffers (Malvasia-WS Interface Specification, section 13) is proved only at 8 entries. At the sizes of the variants the proofs did not close, and the bound is checked by assertion in simulation.
-- Timing: `make synth` meets 3.0 ns at its default speed goal. At the balanced goal the path report before buffering fails by 411.0 ps (A) and 220.4 ps (B), on the outcome of the select loop loaded in the selection cycle by the scoreboard, lifecycle, instruction buffer, load tag and fetch units.
-- Layout: the 13 units and the glue are laid out each on its own (`make pnr-units`), but the wires between them, a floorplan of the whole block and its GDS have not been made, so the setup timing between the units rests on the synthesis estimate. The port delays give each unit-to-unit wire its hold budget. `mws_ibuffer` and `mws_fault_queue` of variant A are laid out with hold margins of 5 ps and 0 ps against the 20 ps of `syn/config.mk`, because at 20 ps hold repair stopped at its buffer cap and BC hold failed after route (earlier RTL). Variant A did not close when laid out whole (earlier RTL), and variant B has not been laid out whole.
+- `elided_two_writes` (both variants, seeds 1 and 4) fails its own situation check and no check of the design: with the overdue candidate promoted first, a wake judged from a restarting write while an aged candidate waits needs two slots freed in one cycle, and its program no longer reaches that. Two rewritten programs did not reach it either.
+- Review case S30: the 4-cycle wake bound does not count a slot that the overdue candidate takes as free for the woken warp (Malvasia-WS Interface Specification, section 9.4), so a woken warp can wait longer than 4 cycles while single slots free and aged candidates wait. This is narrower than the requirement's wording, and it is what bounds the wait of aged candidates.
+- Review case S28: a warp without an instruction buffer head is restarted as a wake candidate by each of its load or SFU writes, because the pool cannot tell which result its head reads. Its 4-cycle wake bound therefore runs from its last write before the head arrives (section 9.4), not from the write its head reads, and a wake candidate that entered between the two writes can take a freed slot first (`release_restart_order`, variant A, seed 2).
+- The 16-cycle issue bound holds in `cap_alu_share`, `cap_load_share`, `bank_bound_alu` and `quota_cap` only through the rules of section 9.4 that count as saturated a cycle without a free collector, and a cycle in which a place is missing under the cap of 3 collectors while the other of the SFU and LSU stalls. In `cap_load_share` (variant A) seven load warps share the one LSU place that the cap leaves and wait up to 17 cycles.
+- The bound on the wait of a promotion candidate is counted in cycles with a free slot of its scheduler, not in cycles. Launch candidates still wait up to 11,861 cycles (`starvation_intermittent`, A) while the active warps keep their slots. Every warp completes once the warps ahead of it leave.
+- The write bound of the result buffers (section 13) is proved only at 8 entries. At the sizes of the variants the proofs did not close, and the bound is checked by assertion in simulation.
+- Timing: `make synth` meets 3.0 ns at its default speed goal. At the balanced goal, run on the RTL of release 1.0 only, the path report before buffering failed by 411.0 ps (A) and 220.4 ps (B), on the outcome of the select loop loaded in the selection cycle by the scoreboard, lifecycle, instruction buffer, load tag and fetch units.
+- Layout: the units and the glue are laid out each on its own (`make pnr-units`), but the wires between them, a floorplan of the whole block and its GDS have not been made, so the setup timing between the units rests on the synthesis estimate. The port delays give each unit-to-unit wire its hold budget. Variant A did not close when laid out whole (RTL before release 1.0), and variant B has not been laid out whole.
 
 ## Malvasia-LSU
 
@@ -216,12 +235,10 @@ from 16 banks with bank-conflict replay, coalesces the other lanes into
 order. It performs requests in the order it takes them, so a load sees every
 store taken before it.
 
-This block is new in this tree and not yet released. Its specification,
-microarchitecture, RTL, bound checkers, reference model, testbench, tests,
-protocol models and mutant table are in, and it has been synthesized, laid
-out unit by unit, proved equal to its RTL and run as a netlist. The
-requirements' coverage and formal proofs of the LSU have not been run yet, nor
-the joint test with Malvasia-WS.
+Release 1.1 is the first release of this block. Its reference model and
+tests were written from its specification by engineers who did not read the
+RTL, and its ordering protocol was model-checked in Murphi before the RTL of
+the line tracker and the load assembly was written.
 
 ### Block diagram
 
@@ -291,22 +308,29 @@ The following table summarizes the other checks of the LSU.
 | Check (target)                         | Result |
 |----------------------------------------|--------|
 | Lint and elaboration (`make lint BLOCK=lsu`, `make elab BLOCK=lsu`) | Clean with Verilator `-Wall`, slang and the elaboration checks |
-| Tests (`make test BLOCK=lsu`)          | All 72 runs pass: 69 top-level runs of 33 tests and the bank scheduler unit testbench, with every bound checker on |
+| Tests (`make test BLOCK=lsu`)          | All 74 runs pass: 71 top-level runs of 34 tests and the bank scheduler unit testbench, with every bound checker on |
+| Joint test (`make test BLOCK=ws ONLY='^joint_'`) | All 11 runs pass in both variants of Malvasia-WS, with the core's reference model and checks and the LSU's bound checkers on: random programs over shared and global memory, barriers between storing and loading warps, load errors from AXI and the ALU-busy condition above |
+| Coverage (`make coverage BLOCK=lsu`)   | 100 % of lines (506 of 506) and branches (185 of 185) of the LSU units with no exclusion, and all 46 cover points of the LSU Verification Plan, among them each meeting of the ordering table, every table full and each error kind |
+| Formal (`make formal BLOCK=lsu`)       | The bank scheduler serves every active lane exactly once, one whole row of each bank that still has lanes per pass (k-induction, lanes 0 to 5 active), from which the bound of as many passes as the busiest bank has rows follows on paper; the pass count itself is checked by assertion in simulation. The hazard rule, read ID ownership (line tracker and AXI manager) and the load assembly (every load answered exactly once after all its parts) are bounded proofs to depth 8, on 4 read IDs and 4 tags. `make formal-planted BLOCK=lsu` catches a planted fault in each. The same properties run as checker assertions in every test |
 | Protocol models (`make model`)         | The message model (132,832 states) and the cycle model (1,534,708 states) pass with no error or deadlock, and 8 planted copies each give a counterexample |
 | Mutants (`make mutants BLOCK=lsu`)     | Of 30 rows (15 in control logic, 15 in data), 27 killed and three (m018, m022, m023) proved equivalent by `make mutants-prove BLOCK=lsu`, with none waived. The rows of every unit run in CI |
 | Synthesis (`make synth BLOCK=lsu`)     | Meets 3.0 ns at the slow corner: 162,004 cells with the 32 macros, 34,648 flip-flops, 35,283 um2 of which 11,008 um2 of macros, period by the layout estimate 1,436 ps, worst slack +605.5 ps before buffering |
-| Layout (`make pnr-units BLOCK=lsu`, `make pnr-check BLOCK=lsu`) | Laid out unit by unit, because the block is far above the 40,000 cells allowed whole: the 8 units and the glue each pass every sign-off check, with no router DRC violation, every signal net routed and no negative setup or hold slack at WC and BC. Tightest setup slack +414.9 ps (WC), tightest hold slack +5.2 ps (BC) |
+| Layout (`make pnr-units BLOCK=lsu`, `make pnr-check BLOCK=lsu`) | Laid out unit by unit, because the block is far above the 40,000 cells allowed whole: the 8 units and the glue each pass every sign-off check at the 20 ps hold margin, with no router DRC violation, every signal net routed and no negative setup or hold slack at WC and BC. Tightest setup slack +394.8 ps (WC), tightest hold slack +7.6 ps (BC) |
 | Equivalence (`make equiv-rtl BLOCK=lsu`, `make equiv-glue BLOCK=lsu`, `make equiv-pnr BLOCK=lsu`) | The synthesized netlist is equivalent to the RTL (all 1,268 output bits and 1,376 macro pins compared), the top module equal to its glue and units, and all 9 routed blocks equal to their synthesized modules. `make equiv-planted BLOCK=lsu` shows a counterexample for a planted fault |
 | Netlist simulation (`make gls BLOCK=lsu`) | `smoke` (seeds 1 and 2), `random_mix`, `reset_mid`, `read_error`, `stray_responses` and `apb_regs` (seed 1) pass on the synthesized netlist from unknown values, with all 11 control outputs known at the end of reset |
 
 ### Not run
 
-Line and branch coverage of the LSU, its formal proofs, and the joint test
-with Malvasia-WS (the core's ALU-busy condition with the LSU and an AXI memory
-in place of its LSU model) have not been run. The LSU has not been laid out
-whole, so the wires between its units and a GDS of the whole block have not
-been made (Malvasia-LSU Synthesis and Layout Report, section 7).
+Synthesis, layout, equivalence and netlist simulation are not part of CI; they
+were run with the make targets above on the RTL of this release. The LSU has
+not been laid out whole, so the wires between its units and a GDS of the
+whole block have not been made, and there is no routed netlist of the whole
+block to simulate (Malvasia-LSU Synthesis and Layout Report, section 7). The
+Murphi models (`make model`) are not run in CI.
 
 ### Known issues
 
-- No LSU test fails, and no target of the LSU specification is missed in simulation. The LSU meets 3.0 ns in synthesis and in the layout of each unit. The timing between the units rests on the synthesis estimate, because the block is laid out unit by unit. The line tracker and the AXI manager are laid out with a hold margin of 5 ps against the 20 ps of `syn/config.mk`, because at 20 ps hold repair stopped at its buffer cap and BC hold failed after route.
+- No LSU test fails, and no target of the LSU specification is missed in simulation.
+- The proofs of the line tracker with the AXI manager and of the load assembly are bounded (depth 8 from reset, 4 read IDs and 4 tags in use). k-induction did not close on them within ten minutes.
+- The timing between the units rests on the synthesis estimate, because the block is laid out unit by unit.
+- A load whose tag is still outstanding is a protocol violation that the load assembly ignores, apart from an assertion; the specification only forbids it.
