@@ -371,7 +371,10 @@ Test                         Situation counted
 ``warp_state_reads``         For each of launch, BAR, EXIT, load error and
                              record push, a judged read of its register in the
                              cycle before the event, in its cycle and in the
-                             cycle after, and one barrier release.
+                             cycle after. One barrier release, a
+                             ``WARP_BARRIER`` bit judged 1 after the last
+                             arrival or finish of its group, and one judged 0
+                             after the release bound.
 ===========================  ====================================================
 
 The collector and pipe state behind these counts is kept from the trace and

@@ -163,6 +163,29 @@ module mws_tb_status_monitor
     return count;
   endfunction
 
+  // Groups near a barrier release, for the testbench's choice of reads
+  function automatic bit release_near();
+    int left;
+    bit any_waiting;
+
+    foreach (wg_open[g]) begin
+      if (last_arrival[g] != NO_CYCLE) begin
+        if (!release_possible(g)) return 1'b1;
+        continue;
+      end
+      if (!wg_open[g] || wg_launched[g] < wg_expected[g]) continue;
+      left        = 0;
+      any_waiting = 1'b0;
+      foreach (warp_wg[w]) begin
+        if (int'(warp_wg[w]) != g || !member[w]) continue;
+        if (waiting[w]) any_waiting = 1'b1;
+        else if (!done_in_round[w]) left++;
+      end
+      if (any_waiting && left == 1) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Arrival and finish counts
   // ---------------------------------------------------------------------------

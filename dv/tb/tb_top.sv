@@ -1825,8 +1825,11 @@ module tb
   // Reads of the three warp registers follow each other with zero or one idle
   // cycle, so over many launches, barriers, exits, load errors and record
   // pushes some land in the cycle before, of and after each event. BARs are
-  // the most frequent events, so WARP_BARRIER is read least, and not at all
-  // while a record waits for its push. The status monitor judges every read.
+  // the most frequent events, so WARP_BARRIER is otherwise read least, and not
+  // at all while a record waits for its push. Half the reads go to WARP_BARRIER
+  // while a group has one warp left to arrive or is not yet free to release,
+  // because that window is often shorter than the delay from the choice of
+  // register to its access. The status monitor judges every read.
   bit status_reading;
 
   task automatic warp_state_reader();
@@ -1837,6 +1840,7 @@ module tb
     while (status_reading) begin
       draw = rng.below(10);
       if (u_status_monitor.records_waiting() > 0) draw = draw % 8;
+      else if (u_status_monitor.release_near() && draw % 2 == 0) draw = 9;
       target = (draw < 4) ? REG_WARP_OCCUPIED : (draw < 8) ? REG_WARP_HALTED : REG_WARP_BARRIER;
       apb.read(target, data);
       repeat (rng.below(2)) @(posedge clk);
