@@ -1060,8 +1060,8 @@ it needs, and an instruction that needs places of both pipes counts as
 saturated when either of them does. The other pipe is saturated here when its
 request port shows valid high and ready low. The cap of 3 (section 9.2) then
 leaves the instruction's pipe a single place, which 8 warps cannot share
-within the bound. A free tag that the load tag reservation holds for another warp does
-not count as saturation, and neither does any other missing place.
+within the bound. A free tag that the load tag reservation holds for another
+warp does not count as saturation, and neither does any other missing place.
 
 The following bounds hold and are checked by assertions:
 
