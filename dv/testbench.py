@@ -3,6 +3,7 @@
 # Test lists, unit testbenches and simulator runs
 # =============================================================================
 
+import collections
 import glob
 import os
 import re
@@ -10,6 +11,7 @@ import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 VARIANT_INDEX = {"a": "0", "b": "1", "lsu": "0"}
@@ -122,18 +124,52 @@ def end_session(session):
             pass
 
 
+# A run that floods its output (a mutant whose checkers fire in every cycle can
+# write gigabytes before the cycle watchdog ends it) keeps only the head and the
+# tail of the output, where the result lines are.
+LOG_HEAD_BYTES = 16 << 20
+LOG_TAIL_BYTES = 4 << 20
+
+
+def capture(stream, out):
+    """Copy a process's output to the log, cut in the middle past the limit."""
+    kept = 0
+    tail = collections.deque()
+    tail_bytes = 0
+    cut = 0
+    for chunk in iter(lambda: stream.read(1 << 16), b""):
+        if kept < LOG_HEAD_BYTES:
+            head = chunk[:LOG_HEAD_BYTES - kept]
+            out.write(head)
+            kept += len(head)
+            chunk = chunk[len(head):]
+        if chunk:
+            tail.append(chunk)
+            tail_bytes += len(chunk)
+            while tail_bytes - len(tail[0]) >= LOG_TAIL_BYTES:
+                tail_bytes -= len(tail[0])
+                cut += len(tail.popleft())
+    if cut:
+        out.write(f"\n[{cut} bytes of output left out]\n".encode())
+    out.write(b"".join(tail))
+
+
 def run(arguments, log, timeout, cwd=None):
     """Exit code (None on a time-out), seconds taken and the log text."""
     start = time.monotonic()
-    with open(log, "w", encoding="utf-8") as out:
-        process = subprocess.Popen(arguments, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
+    with open(log, "wb") as out:
+        process = subprocess.Popen(arguments, cwd=cwd, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        reader = threading.Thread(target=capture, args=(process.stdout, out))
+        reader.start()
         try:
             code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             end_session(process.pid)
             process.wait()
             code = None
+        reader.join()
+        process.stdout.close()
     with open(log, encoding="utf-8", errors="replace") as handle:
         return code, time.monotonic() - start, handle.read()
 
