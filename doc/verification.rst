@@ -1507,8 +1507,7 @@ Test                     Var.     Seeds  Covers
 ``joint_loads``          A, B     1, 2   ``random_loads`` with the window off its
                                          data and an AXI latency of 294 cycles.
                                          ALU busy at least 85 %.
-``joint_random_mix``     A, B     1      ``random_mix``, window on one group
-                                         (A is a known issue, section 10.5).
+``joint_random_mix``     A, B     1      ``random_mix``, window on one group.
 ``joint_random_faults``  A        1      ``random_faults``, window on a group free
                                          of poisoned words, errors from AXI.
 ``joint_barrier``        A, B     1      Warps store to shared, global and mixed
@@ -1531,16 +1530,17 @@ latency from AR transfer to R transfer.
 =========  =====  ===============  ==============  ===============
 Variant    Seeds  ALU busy         Port latency    AXI latency
 =========  =====  ===============  ==============  ===============
-A          1, 2   91.5 %, 91.0 %   300 cycles      294 cycles
-B          1, 2   85.6 %, 85.4 %   300 cycles      294 cycles
+A          1, 2   91.5 %, 91.2 %   300 cycles      294 cycles
+B          1, 2   85.6 %, 85.3 %   300 cycles      294 cycles
 =========  =====  ===============  ==============  ===============
 
 Every one of the 960 loads of each run took exactly 300 cycles, and the LSU
 never refused a request, so the figures equal those of ``random_loads`` with
 the LSU model. At most 32 reads were outstanding on AXI, half of the read
-table, so the load tags stay the only limit. A fill of the window at the start of the run costs about 520 cycles with
-every warp waiting on its first load, which took variant B below the target,
-so ``joint_loads`` leaves the window unfilled.
+table, so the load tags stay the only limit. A fill of the window at the start
+of the run costs about 520 cycles with every warp waiting on its first load,
+which took variant B below the target, so ``joint_loads`` leaves the window
+unfilled.
 
 ``joint_random_mix`` failed in variant A, seed 1, on the pool check, which
 saw aged candidates passed by a barrier-release candidate at cycle 17438. The

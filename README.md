@@ -104,16 +104,27 @@ The documents are in `doc/`, in reStructuredText.
 ## Building and testing
 
 The tools, their versions and the step each one runs are described in
-`tools/README.rst`, and their command lines are in `tools/flow.mk`. Synthesis,
-layout, equivalence and netlist simulation also need `FLOW_HOME` set to an
-OpenROAD-flow-scripts tree with the ASAP7 platform.
+`tools/README.rst`, and their command lines are in `tools/flow.mk`. The
+checks also need gcc (the reference models), Python 3, Verilator, slang and
+SymbiYosys with the yices and bitwuzla solvers. Synthesis, layout, equivalence
+and netlist simulation also need `FLOW_HOME` set to an OpenROAD-flow-scripts
+tree with the ASAP7 platform.
+
+A first run on a new clone is `make lint`, `make elab` and then the tests of
+one block, `make test BLOCK=lsu` (about two minutes on 2 jobs) or a few core
+tests, `make test BLOCK=ws ONLY='^(smoke|perf_conv8)$'`. A bare `make` runs
+lint, elaboration and every test of both blocks. The runs use every core
+unless told otherwise: `TEST_JOBS` and `COVERAGE_JOBS` default to the number of
+cores, `FORMAL_JOBS` and `MUTANTS_JOBS` to 4 and `SYN_THREADS` to 8. The
+self-test of the core's reference model prints `MODEL: FAILED` for each error
+it plants on purpose, and passes when every planted error is caught.
 
 The CI command `.ci/run` runs `lint`, `elab`, `test`, `formal`, `coverage` and
 `mutants`. The following table lists the make targets.
 
 | Target                            | What it does                                                                |
 |-----------------------------------|-----------------------------------------------------------------------------|
-| `lint`                            | Verilator `-Wall` and slang on each variant and on the LSU, waivers in `rtl/lint.vlt` |
+| `lint`                            | Verilator `-Wall` and slang on each variant and on the LSU, waivers in `rtl/lint.vlt` and the `Makefile` |
 | `elab`                            | Elaboration checks: no latch, loop, undriven or multiply driven net          |
 | `test`                            | Reference-model self-tests, unit testbenches, every top-level test of both blocks and the joint tests of the two |
 | `coverage`                        | Line, branch and cover point figures of both blocks with Verilator          |
@@ -309,7 +320,7 @@ The following table summarizes the other checks of the LSU.
 |----------------------------------------|--------|
 | Lint and elaboration (`make lint BLOCK=lsu`, `make elab BLOCK=lsu`) | Clean with Verilator `-Wall`, slang and the elaboration checks |
 | Tests (`make test BLOCK=lsu`)          | All 74 runs pass: 71 top-level runs of 34 tests and the bank scheduler unit testbench, with every bound checker on |
-| Joint test (`make test BLOCK=ws ONLY='^joint_'`) | All 11 runs pass in both variants of Malvasia-WS, with the core's reference model and checks and the LSU's bound checkers on: random programs over shared and global memory, barriers between storing and loading warps, load errors from AXI and the ALU-busy condition above |
+| Joint test (`make test BLOCK=ws ONLY='^joint_'`) | All 11 runs pass, in both variants of Malvasia-WS except `joint_random_faults` (variant A), with the core's reference model and checks and the LSU's bound checkers on: random programs over shared and global memory, barriers between storing and loading warps, load errors from AXI and the ALU-busy condition above |
 | Coverage (`make coverage BLOCK=lsu`)   | 100 % of lines (506 of 506) and branches (185 of 185) of the LSU units with no exclusion, and all 46 cover points of the LSU Verification Plan, among them each meeting of the ordering table, every table full and each error kind |
 | Formal (`make formal BLOCK=lsu`)       | The bank scheduler serves every active lane exactly once, one whole row of each bank that still has lanes per pass (k-induction, lanes 0 to 5 active), from which the bound of as many passes as the busiest bank has rows follows on paper; the pass count itself is checked by assertion in simulation. The hazard rule, read ID ownership (line tracker and AXI manager) and the load assembly (every load answered exactly once after all its parts) are bounded proofs to depth 8, on 4 read IDs and 4 tags. `make formal-planted BLOCK=lsu` catches a planted fault in each. The same properties run as checker assertions in every test |
 | Protocol models (`make model`)         | The message model (132,832 states) and the cycle model (1,534,708 states) pass with no error or deadlock, and 8 planted copies each give a counterexample |
