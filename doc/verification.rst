@@ -1100,80 +1100,60 @@ target is missed.
 ==========
 
 The figures below were measured by ``make test`` on the simulator, seed 1
-unless stated, in one run of ``.ci/run`` on a clean clone of the release 1.0
-tree with an empty home folder. The run passed in 24 min 43 s on 8 cores
-shared with layout runs. ``make test`` passed 219 runs, and the one failing
-run, ``perf_conv8`` in variant B, is on the known-issues list. The following
-table gives the performance figures.
+unless stated, in one run of ``.ci/run`` on a clean clone of the release 1.1
+tree with an empty home folder. The run passed in 33 min 50 s on 8 cores
+shared with layout runs, at a load average of about 50. ``make test`` passed
+301 runs of both blocks and the joint tests, and the four failing runs,
+``elided_two_writes`` in both variants at seeds 1 and 4, are on the
+known-issues list. The following table gives the performance figures.
 
 =========================  ===========  ================  ================
 Test                       Target       Variant A         Variant B
 =========================  ===========  ================  ================
-``perf_conv``              0.9 / 1.7    0.963             1.822
-``perf_conv8``             0.9 / 1.7    0.953             1.697 (missed)
-``perf_conv16``            0.9 / 1.7    0.955             1.801
-``perf_conv32``            0.9 / 1.7    0.949             1.762
-``perf_random_mix``        8 % maximum  1.3 to 1.5 %      0.6 to 1.5 %
+``perf_conv8``             0.9 / 1.7    0.953             1.706
+``perf_conv16``            0.9 / 1.7    0.967             1.795
+``perf_conv32``            0.9 / 1.7    0.949             1.760
+``perf_random_mix``        8 % maximum  1.3 to 1.5 %      0.7 to 1.5 %
                                         (seeds 1 to 4)    (seeds 1 to 4)
-``random_loads``           85 %         91.0 to 91.5 %    85.4 to 85.6 %
+``random_loads``           85 %         91.2 to 91.5 %    85.3 to 85.6 %
+                                        (seeds 1, 2)      (seeds 1, 2)
+``joint_loads``            85 %         91.2 to 91.5 %    85.3 to 85.6 %
                                         (seeds 1, 2)      (seeds 1, 2)
 =========================  ===========  ================  ================
 
 The following table gives the bound figures of the stress tests, from the
-``POOL`` lines of the same run. The ALU wait is the longest dependency-ready
-wait of an ALU or compare head in a window with no pipe saturated, against the
-bound of 16 cycles. The candidate wait is the longest time a warp spent as a
-promotion candidate, for which the Interface Specification sets no bound.
+``POOL`` and ``PERF`` lines of the same run. The ALU wait is the longest
+dependency-ready wait of an ALU or compare head in a window with no pipe
+saturated, against the bound of 16 cycles. The candidate wait is the longest
+time a warp spent as a promotion candidate, whose bound section 9.4 of the
+Interface Specification counts in cycles with a free slot.
 
 ===================  ===============================  ============  ============
 Test                 Figure                           Variant A     Variant B
 ===================  ===============================  ============  ============
-``quota_cap``        Longest ALU wait                 14            24, in a
-                                                                    window with
-                                                                    full
-                                                                    collectors
-``random_stress``    Longest ALU wait (seeds 1 to 4)  11            9 to 12
-``random_stress``    Longest run with all 32 tags in  112 to 174    125 to 222
+``quota_cap``        Longest ALU wait                 12            9
+``quota_cap``        Most collectors of a scheduler   3             3, 3
+                     with SFU or LSU work
+``random_stress``    Longest ALU wait (seeds 1 to 4)  10 to 12      9 to 11
+``random_stress``    Longest run with all 32 tags in  124 to 224    99 to 194
                      use (seeds 1 to 4)
-``release_wake``     Judged wakes within a cycle of   8             14
+``release_wake``     Judged wakes within a cycle of   5             15
                      a barrier release
-Every test           Longest candidate wait           11,861        3,128
+Every test           Longest candidate wait           11,861        3,040
 ===================  ===============================  ============  ============
 
-The overdue candidate now takes the first free slot of its scheduler
-(section 9.4 of the Interface Specification), SFU and LSU places are capped
-at three collectors (section 9.2), and in variant B a warp left with one plain
-entry is asked for from registers (section 3.5). The following table gives the
-``PERF`` figures of ``make test`` on that RTL, seed 1.
+The longest candidate waits of variant A, 11,861 cycles in
+``starvation_intermittent`` and 7,357 cycles in ``perf_conv32``, belong to
+warps launched late, which wait for active warps to leave. In those runs every
+cycle with a free slot and an aged candidate went to the overdue candidate, so
+no rule for the freed slots can shorten these waits.
 
-===========================  ===================  ============  ============
-Test                         Figure               Variant A     Variant B
-===========================  ===================  ============  ============
-``perf_conv8``               Instructions per     0.953         1.706
-                             cycle
-``perf_conv16``              Instructions per     0.967         1.795
-                             cycle
-``perf_conv32``              Instructions per     0.949         1.760
-                             cycle
-``starvation_intermittent``  ``candidate_wait``   11,861        0
-``perf_conv32``              ``candidate_wait``   7,357         2,659
-``quota_cap``                ``long_collectors``  3             3 / 3
-===========================  ===================  ============  ============
-
-``perf_conv8`` now meets its target in variant B and has left the
-known-issues list. The longest candidate waits of variant A stay at 11,861
-cycles in ``starvation_intermittent`` and 7,357 cycles in ``perf_conv32``.
-They belong to warps launched late, which wait for active warps to leave. In
-those runs every free-slot cycle with an aged candidate went to the overdue
-candidate, so no rule for the freed slots can shorten these waits.
-
-Every test of the list passes, except those that the known-issues list of the
-repository names with their reasons. In the same run ``make coverage`` reached
-1451 of 1451 lines and 493 of 493 branches of the RTL, both variants merged,
-with the two exclusions of ``dv/coverage/exclusions.txt``, and hit every cover
-point of section 6 (198 runs passed, and ``perf_conv8`` in variant B failed as
-listed). ``make formal`` passed all 14 tasks, and ``make mutants`` killed 23
-of the 30 rows, with the 7 survivors answered as section 8.1 gives.
+In the same run ``make coverage`` reached 1450 of 1450 lines and 494 of 494
+branches of the core's RTL, both variants merged, with the exclusions of
+``dv/coverage/exclusions.txt``, and hit every cover point of section 6 (the
+coverage runs of ``elided_two_writes`` failed as listed). ``make formal``
+passed all 20 tasks of both blocks, and ``make mutants`` killed 23 of the 30
+rows of the core, with the 7 survivors answered as section 8.1 gives.
 
 The test, coverage and mutant scripts were rewritten after these results were
 taken, to share one unit testbench finder and to take the line and cover point
