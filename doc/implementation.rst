@@ -11,9 +11,12 @@ as netlists in the simulator. The units that ``mws_core`` instantiates stay
 modules of the synthesized netlist, so that each can be laid out and proved on
 its own.
 
-The figures of sections 2.1 to 2.3, 3, 6.1, 6.2 and 7 were taken on the RTL
-of release 1.0, by the make targets named with them. Sections 2.4, 2.5 and 4
-give earlier runs on earlier RTL, as each of them states.
+The figures of sections 2.2, 2.3, 6.1, 6.2 and 7 were taken on the current
+RTL, that of release 1.0 with the later changes to the fetch unit and to the
+pool and issue schedulers, by the make targets named with them. Section 3.6
+states which blocks were laid out from the netlists of that RTL and which
+from those of release 1.0. Sections 2.4, 2.5 and 4 give earlier runs on
+earlier RTL, as each of them states.
 
 The following table lists the make targets behind the figures. None of them
 runs in CI. The tools that run each step, and their versions, are listed in
@@ -44,8 +47,8 @@ for speed by default, at a period of its own, and the layout estimate of
 synthesis (wires, clock tree and buffers at the ports) puts that period at
 about half the 3.0 ns clock in both variants. The 13 units of the core are kept
 as modules of the netlist. On the RTL of release 1.0, ``make synth VARIANT=a``
-in a clean clone gave the same netlist, byte for byte, as the run of section
-2.2. On earlier RTL two runs gave the same netlist in each variant.
+in a clean clone gave the same netlist, byte for byte, as the release run. On
+earlier RTL two runs gave the same netlist in each variant.
 
 Two kinds of timing figure are given. The layout estimate covers the whole
 design only. The path report takes ideal clocks and unbuffered nets, and its
@@ -60,24 +63,22 @@ The following table gives the figures of each variant.
 =============================================  ======================  ======================
 Figure (``make synth``, slow corner, 3.0 ns)   Variant A               Variant B
 =============================================  ======================  ======================
-Cells, macros included                         306,307                 430,753
-Flip-flops                                     46,496                  62,182
-Area, of which 128 register file macros        76,680 um2, 35,224 um2  95,387 um2, 35,224 um2
-Period by the layout estimate of synthesis     1,451 ps                1,519 ps
-Worst slack, path report before buffering      +733.2 ps               +614.5 ps
-Worst register-to-register slack, same report  +1,014.5 ps             +1,037.3 ps
+Cells, macros included                         304,692                 431,849
+Flip-flops                                     46,494                  62,180
+Area, of which 128 register file macros        76,551 um2, 35,224 um2  94,931 um2, 35,224 um2
+Period by the layout estimate of synthesis     1,520 ps                1,590 ps
+Worst slack, path report before buffering      +718.5 ps               +672.9 ps
+Worst register-to-register slack, same report  +1,044.1 ps             +909.4 ps
 =============================================  ======================  ======================
 
-The path report has no failing end in any group. Its worst path runs from an
-input into a unit, from the load response tag into the candidate order of the
-pool in variant A and from the fetch response warp into the instruction
-buffer heads in variant B. The longest estimated path runs from the write
-targets of the write-back unit into the chain registers of the scoreboard in
-variant A, and from the instruction buffer heads into the same registers in
-variant B. Each run took about 25 minutes on 4 threads, the two variants side
-by side (``SYN_THREADS=4``), with 4.1 GB and 5.5 GB of peak memory. The counters, the fetch request
-outputs and the register file write mask failed in earlier runs and are now
-driven from registers.
+The path report has no failing end in any group. In both variants its worst
+path runs from the load response tag (``lsu_rsp_tag``) into the candidate
+order of the pool scheduler. The longest estimated path runs from the
+instruction buffer heads into the chain registers of the scoreboard in both
+variants. Each run took about 24 minutes on 4 threads, the two variants side
+by side (``SYN_THREADS=4``), with 4.1 GB and 5.5 GB of peak memory. The
+counters, the fetch request outputs and the register file write mask failed
+in earlier runs and are now driven from registers.
 
 2.3 Results by Unit
 -------------------
@@ -85,25 +86,28 @@ driven from registers.
 The following table gives the figures of each unit from the same runs, taken
 from the cell report by module and the unit summary of ``make synth``. The
 worst slack is that of the path report over the register, macro and output
-ends of the unit. The outputs of the top have +748.7 ps (A) and +765.2 ps (B).
+ends of the unit. The outputs of the top have +780.1 ps (A) and +735.2 ps (B).
+Synthesis builds each unit with the times of the whole design, and the modules
+of the units whose RTL did not change differ from those of release 1.0 as well
+(``mws_rf`` of variant A has 11,478 cells against 11,546).
 
 ================================  =======  ============  ============  =============  =======  ============  ============  =============
 Unit                              Cells A  Flip-flops A  Area A (um2)  Worst slack A  Cells B  Flip-flops B  Area B (um2)  Worst slack B
 ================================  =======  ============  ============  =============  =======  ============  ============  =============
-``mws_fetch``                     8,368    1,239         1,088         +1,061.3 ps    8,772    1,294         1,173         +877.0 ps
-``mws_ibuffer``                   23,247   6,656         3,472         +796.0 ps      24,196   6,656         3,550         +614.5 ps
-``mws_predicate``                 27,247   4,608         3,728         +1,163.1 ps    34,542   4,608         4,654         +1,017.4 ps
-``mws_scoreboard``                70,778   4,576         8,892         +765.7 ps      72,418   4,576         9,096         +800.1 ps
-``mws_pool``                      11,223   848           1,296         +733.2 ps      6,491    592           754           +788.7 ps
-``mws_issue``                     25,190   829           2,901         +1,308.8 ps    19,360   584           2,213         +1,363.1 ps
-``mws_opc``                       34,212   6,752         5,075         +1,017.2 ps    92,623   13,537        13,719        +803.7 ps
-``mws_rf``                        11,546   2,356         36,856        +763.5 ps      17,662   4,432         37,753        +1,122.9 ps
-``mws_dispatch``                  22,097   4,963         3,477         +916.3 ps      35,831   6,591         5,435         +893.0 ps
-``mws_writeback``                 46,109   9,413         6,509         +1,075.3 ps    89,428   14,390        13,163        +900.9 ps
-``mws_lifecycle``                 18,876   3,101         2,553         +867.6 ps      18,872   3,101         2,563         +965.0 ps
-``mws_fault_queue``               1,540    426           228           +1,453.1 ps    1,533    426           227           +1,483.1 ps
-``mws_csr``                       3,330    729           476           +1,132.6 ps    6,391    1,395         904           +707.0 ps
-Outside the units (``mws_glue``)  2,544    0             132                          2,634    0             184
+``mws_fetch``                     8,339    1,239         1,083         +1,014.1 ps    8,091    1,294         1,125         +715.1 ps
+``mws_ibuffer``                   22,876   6,656         3,462         +793.9 ps      24,391   6,656         3,529         +738.1 ps
+``mws_predicate``                 26,329   4,608         3,636         +1,105.2 ps    34,841   4,608         4,622         +929.8 ps
+``mws_scoreboard``                71,446   4,576         8,993         +791.1 ps      68,611   4,576         8,548         +716.5 ps
+``mws_pool``                      11,800   848           1,329         +718.5 ps      6,945    592           789           +672.9 ps
+``mws_issue``                     24,871   827           2,857         +1,343.6 ps    19,990   582           2,225         +1,145.8 ps
+``mws_opc``                       34,188   6,752         5,078         +1,043.7 ps    94,972   13,537        13,790        +752.5 ps
+``mws_rf``                        11,478   2,356         36,851        +836.5 ps      17,718   4,432         37,767        +1,205.8 ps
+``mws_dispatch``                  22,816   4,963         3,479         +1,055.5 ps    35,372   6,591         5,423         +788.1 ps
+``mws_writeback``                 46,025   9,413         6,489         +1,029.1 ps    90,843   14,390        13,213        +704.7 ps
+``mws_lifecycle``                 18,649   3,101         2,530         +939.7 ps      18,927   3,101         2,551         +910.4 ps
+``mws_fault_queue``               1,541    426           227           +1,570.1 ps    1,538    426           227           +1,500.8 ps
+``mws_csr``                       3,317    729           473           +1,291.8 ps    6,765    1,395         918           +1,060.7 ps
+Outside the units (``mws_glue``)  1,017    0             64                           2,845    0             202
 ================================  =======  ============  ============  =============  =======  ============  ============  =============
 
 2.4 Kept Units
@@ -160,9 +164,9 @@ unit out of that netlist with ``syn/unit_netlist.py`` and lays it out with the
 stock flow of OpenROAD-flow-scripts, from ``syn/config.mk`` and
 ``syn/mws.sdc``, at 3.0 ns with the WC and BC corners, in
 ``build/pnr/a/mws_fetch``. ``make pnr-units`` runs every unit and the glue in
-turn. Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``), except
-in the runs that section 3.7 lists. Section 4 gives the reasons for laying out
-the block unit by unit.
+turn. Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``), and
+two units get a second hold repair (section 3.7). Section 4 gives the reasons
+for laying out the block unit by unit.
 
 3.2 Constraints and Port Delays
 -------------------------------
@@ -202,7 +206,7 @@ the others. The following table lists them with their port bits, as given in
 Block             Port bits (A)   Port bits (B)   Utilization set
 ================  ==============  ==============  ===============
 ``mws_dispatch``  12,793          21,364          14 %
-``mws_glue``      2,550           3,568           15 %
+``mws_glue``      1,143           2,782           15 %
 ``mws_opc``       9,529           19,018          35 %
 ================  ==============  ==============  ===============
 
@@ -217,14 +221,14 @@ of 316 x 300 um that serves both variants. Its pins stay on M4 and M5.
 3.5 Glue Block
 --------------
 
-The cells outside the units (2,544 in variant A and 2,634 in B) sit in the top
-module itself. Most are inverters and buffers on nets between units, the reset
-buffers and the OR of the busy bits of the units. They are laid out as one more
-block, ``mws_glue`` (``make pnr UNIT=mws_glue``), which ``syn/unit_netlist.py``
-writes from the top module with the unit instances taken out. Every net bit
-that links a glue cell to a unit or to a port of the top becomes a port of the
-block, with the same port delays as a unit. The glue has no register, so its
-ports keep the ideal clock.
+The cells outside the units (1,017 in variant A and 2,845 in B, against 2,544
+and 2,634 at release 1.0) sit in the top module itself. Most are inverters and
+buffers on nets between units, the reset buffers and the OR of the busy bits of
+the units. They are laid out as one more block, ``mws_glue`` (``make pnr
+UNIT=mws_glue``), which ``syn/unit_netlist.py`` writes from the top module with
+the unit instances taken out. Every net bit that links a glue cell to a unit or
+to a port of the top becomes a port of the block, with the same port delays as
+a unit. The glue has no register, so its ports keep the ideal clock.
 
 ``make equiv-glue`` proves the top module of the synthesized netlist equal to
 a top module that holds the 13 units, as black boxes compared at their pins,
@@ -235,83 +239,113 @@ the glue or if two net names would collide.
 3.6 Results
 -----------
 
-The following two tables give the figures of each block, laid out from the
-netlists of section 2.2 with the constraints of section 3.2. Cells (without
-tap and fill cells), die, utilization and wall time are from ``make pnr`` on 2
-threads (``PNR_CORES=2``), four blocks at a time on the 8-core machine, at
-times beside other jobs. The slacks, the router DRC count
-and the routed nets are from ``make pnr-check``, and the proof of the routed
-netlist is from ``make equiv-pnr``. The hold margin column gives the margin of
-hold repair of each run (section 3.7). The wires between the blocks are not part of any
-figure here.
+The following two tables give the figures of each block with the
+constraints of section 3.2 and the hold margin of 20 ps. The netlist column
+gives the netlist that the block was laid out from. The blocks marked current
+were laid out from the netlists of section 2.2, with the units whose RTL
+changed among them (``mws_fetch``, ``mws_pool`` and ``mws_issue``) and the
+glue. The blocks marked release 1.0 keep their layouts of release 1.0, because
+their RTL did not change. Their modules in the current netlists differ from
+those of release 1.0 by a few cells (section 2.3), so these routed netlists
+were proved against the netlists of release 1.0 and not against the current
+ones.
+
+Cells (without tap and fill cells), die, utilization and wall time are from
+``make pnr`` on 2 threads (``PNR_CORES=2``). The current blocks were laid out
+one or two at a time on the 8-core machine beside other jobs, at a load
+average of 5 to 58, and those of release 1.0 four at a time. The slacks, the
+router DRC count and the routed nets are from ``make pnr-check``, and the
+proof of the routed netlist is from ``make equiv-pnr``. The wires between the
+blocks are not part of any figure here.
 
 The following table gives the blocks of variant A (``VARIANT=a``).
 
-===================  =======  ============  =====  ===========  =================  ================  ===  ==================  ========  =============  =============
-Block                Cells    Die           Util.  Hold margin  Setup WC, BC (ps)  Hold WC, BC (ps)  DRC  Nets routed         Wall      ``pnr-check``  ``equiv-pnr``
-===================  =======  ============  =====  ===========  =================  ================  ===  ==================  ========  =============  =============
-``mws_fetch``        10,459   56 x 56 um    47 %   20 ps        +298.5, +731.8     +48.0, +18.5      0    10,832 of 10,832    1.4 min   pass           equal
-``mws_ibuffer``      37,244   97 x 97 um    53 %   5 ps         +796.5, +976.1     +39.2, +4.7       0    37,474 of 37,474    2.0 min   pass           equal
-``mws_predicate``    34,242   101 x 101 um  45 %   20 ps        +740.7, +948.1     +45.8, +16.2      0    34,467 of 34,467    2.4 min   pass           equal
-``mws_scoreboard``   76,827   153 x 153 um  40 %   20 ps        +261.5, +705.7     +49.6, +18.5      0    78,169 of 78,169    5.0 min   pass           equal
-``mws_pool``         14,263   61 x 61 um    48 %   20 ps        +827.9, +992.7     +50.9, +20.1      0    15,513 of 15,513    1.6 min   pass           equal
-``mws_issue``        33,198   89 x 89 um    47 %   20 ps        +65.5, +603.2      +47.6, +18.4      0    39,337 of 39,337    2.9 min   pass           equal
-``mws_opc``          57,371   124 x 124 um  48 %   20 ps        +454.0, +801.2     +46.6, +18.2      0    60,086 of 60,086    3.2 min   pass           equal
-``mws_rf``           30,840   316 x 300 um  44 %   20 ps        +1355.4, +1710.6   +10.7, +11.1      0    41,098 of 41,098    18.4 min  pass           equal
-``mws_dispatch``     46,888   162 x 162 um  22 %   20 ps        +446.7, +811.2     +41.6, +13.9      0    54,288 of 54,288    7.8 min   pass           equal
-``mws_writeback``    68,187   132 x 132 um  52 %   20 ps        +930.7, +1037.4    +39.5, +16.2      0    69,906 of 69,906    5.0 min   pass           equal
-``mws_lifecycle``    26,495   84 x 84 um    50 %   20 ps        +347.8, +759.4     +40.2, +16.4      0    28,150 of 28,150    2.0 min   pass           equal
-``mws_fault_queue``  2,131    28 x 28 um    51 %   0 ps         +1552.4, +1803.0   +31.2, +6.6       0    2,187 of 2,187      0.9 min   pass           equal
-``mws_csr``          4,739    38 x 38 um    51 %   20 ps        +718.0, +950.6     +50.9, +19.3      0    4,956 of 4,956      1.1 min   pass           equal
-``mws_glue``         2,745    34 x 34 um    24 %   20 ps        +1064.0, +1108.5   +40.2, +20.6      0    4,037 of 4,037      1.0 min   pass           equal
-===================  =======  ============  =====  ===========  =================  ================  ===  ==================  ========  =============  =============
+===================  ======  ============  =====  ===========  =================  ================  ===  ================  ========  =============  =============
+Block                Cells   Die           Util.  Netlist      Setup WC, BC (ps)  Hold WC, BC (ps)  DRC  Nets routed       Wall      ``pnr-check``  ``equiv-pnr``
+===================  ======  ============  =====  ===========  =================  ================  ===  ================  ========  =============  =============
+``mws_fetch``        10,464  56 x 56 um    47 %   current      +262.4, +719.3     +50.7, +18.8      0    10,837 of 10,837  1.3 min   pass           equal
+``mws_ibuffer``      40,926  97 x 97 um    58 %   current      +831.6, +991.3     +43.8, +16.7      0    41,156 of 41,156  4.6 min   pass           equal
+``mws_predicate``    32,835  99 x 99 um    45 %   current      +707.8, +932.6     +48.9, +15.1      0    33,060 of 33,060  7.6 min   pass           equal
+``mws_scoreboard``   76,430  154 x 154 um  40 %   current      +291.9, +718.6     +49.5, +18.7      0    77,772 of 77,772  7.7 min   pass           equal
+``mws_pool``         14,613  62 x 62 um    47 %   current      +804.1, +981.9     +48.0, +19.7      0    15,862 of 15,862  1.4 min   pass           equal
+``mws_issue``        33,147  89 x 89 um    48 %   current      +66.8, +605.3      +44.4, +16.3      0    39,284 of 39,284  2.0 min   pass           equal
+``mws_opc``          57,371  124 x 124 um  48 %   current      +482.2, +813.0     +41.5, +16.1      0    60,086 of 60,086  5.3 min   pass           equal
+``mws_rf``           30,840  316 x 300 um  44 %   release 1.0  +1355.4, +1710.6   +10.7, +11.1      0    41,098 of 41,098  18.4 min  pass           equal
+``mws_dispatch``     46,888  162 x 162 um  22 %   release 1.0  +446.7, +811.2     +41.6, +13.9      0    54,288 of 54,288  7.8 min   pass           equal
+``mws_writeback``    68,187  132 x 132 um  52 %   release 1.0  +930.7, +1037.4    +39.5, +16.2      0    69,906 of 69,906  5.0 min   pass           equal
+``mws_lifecycle``    26,167  84 x 84 um    50 %   current      +317.3, +742.5     +41.4, +14.1      0    27,847 of 27,847  3.1 min   pass           equal
+``mws_fault_queue``  2,606   28 x 28 um    57 %   current      +1497.9, +1780.4   +45.9, +19.3      0    2,662 of 2,662    2.6 min   pass           equal
+``mws_csr``          4,767   38 x 38 um    52 %   current      +716.6, +950.0     +51.1, +18.6      0    4,984 of 4,984    1.5 min   pass           equal
+``mws_glue``         1,216   25 x 25 um    22 %   current      +1063.1, +1109.2   +40.3, +20.6      0    1,770 of 1,770    0.8 min   pass           equal
+===================  ======  ============  =====  ===========  =================  ================  ===  ================  ========  =============  =============
 
 The following table gives the blocks of variant B (``VARIANT=b``).
 
 ===================  =======  ============  =====  ===========  =================  ================  ===  ==================  ========  =============  =============
-Block                Cells    Die           Util.  Hold margin  Setup WC, BC (ps)  Hold WC, BC (ps)  DRC  Nets routed         Wall      ``pnr-check``  ``equiv-pnr``
+Block                Cells    Die           Util.  Netlist      Setup WC, BC (ps)  Hold WC, BC (ps)  DRC  Nets routed         Wall      ``pnr-check``  ``equiv-pnr``
 ===================  =======  ============  =====  ===========  =================  ================  ===  ==================  ========  =============  =============
-``mws_fetch``        11,037   58 x 58 um    47 %   20 ps        +269.0, +724.3     +51.5, +15.1      0    11,486 of 11,486    1.5 min   pass           equal
-``mws_ibuffer``      41,873   98 x 98 um    56 %   20 ps        +794.5, +975.9     +38.2, +11.9      0    42,112 of 42,112    1.9 min   pass           equal
-``mws_predicate``    40,095   112 x 112 um  42 %   20 ps        +422.6, +813.0     +48.6, +17.3      0    40,361 of 40,361    12.6 min  pass           equal
-``mws_scoreboard``   76,686   155 x 155 um  41 %   20 ps        +386.8, +776.6     +44.7, +17.9      0    78,198 of 78,198    12.3 min  pass           equal
-``mws_pool``         8,178    47 x 47 um    48 %   20 ps        +828.3, +991.3     +48.9, +19.5      0    8,912 of 8,912      1.3 min   pass           equal
-``mws_issue``        24,793   78 x 78 um    45 %   20 ps        +110.4, +639.6     +51.9, +19.8      0    30,442 of 30,442    2.3 min   pass           equal
-``mws_opc``          135,864  202 x 202 um  45 %   20 ps        +404.8, +758.8     +31.2, +17.1      0    141,318 of 141,318  27.8 min  pass           equal
-``mws_rf``           45,211   316 x 300 um  45 %   20 ps        +1515.0, +1744.1   +21.2, +15.5      0    57,645 of 57,645    6.2 min   pass           equal
-``mws_dispatch``     74,550   201 x 201 um  22 %   20 ps        +341.6, +756.0     +35.3, +12.2      0    88,596 of 88,596    4.3 min   pass           equal
-``mws_writeback``    122,036  185 x 185 um  48 %   20 ps        +891.7, +1038.4    +37.2, +18.5      0    124,339 of 124,339  26.4 min  pass           equal
-``mws_lifecycle``    26,514   84 x 84 um    50 %   20 ps        +288.7, +730.5     +40.7, +16.0      0    28,219 of 28,219    2.0 min   pass           equal
-``mws_fault_queue``  2,533    28 x 28 um    56 %   20 ps        +1565.0, +1813.5   +29.7, +1.4       0    2,589 of 2,589      0.9 min   pass           equal
-``mws_csr``          8,926    52 x 52 um    50 %   20 ps        +689.4, +935.2     +47.4, +19.2      0    9,151 of 9,151      1.3 min   pass           equal
-``mws_glue``         2,673    39 x 39 um    17 %   20 ps        +1062.2, +1108.9   +40.3, +20.6      0    3,818 of 3,818      1.0 min   pass           equal
+``mws_fetch``        10,170   57 x 57 um    47 %   current      +230.2, +700.4     +49.8, +17.5      0    10,621 of 10,621    1.0 min   pass           equal
+``mws_ibuffer``      42,292   98 x 98 um    57 %   current      +787.4, +974.2     +43.4, +17.0      0    42,531 of 42,531    3.2 min   pass           equal
+``mws_predicate``    40,095   112 x 112 um  42 %   release 1.0  +422.6, +813.0     +48.6, +17.3      0    40,361 of 40,361    12.6 min  pass           equal
+``mws_scoreboard``   76,686   155 x 155 um  41 %   release 1.0  +386.8, +776.6     +44.7, +17.9      0    78,198 of 78,198    12.3 min  pass           equal
+``mws_pool``         8,721    48 x 48 um    48 %   current      +801.5, +974.6     +51.9, +19.8      0    9,455 of 9,455      0.9 min   pass           equal
+``mws_issue``        25,352   79 x 79 um    46 %   current      +98.4, +637.2      +41.2, +18.2      0    30,999 of 30,999    1.5 min   pass           equal
+``mws_opc``          135,864  202 x 202 um  45 %   release 1.0  +404.8, +758.8     +31.2, +17.1      0    141,318 of 141,318  27.8 min  pass           equal
+``mws_rf``           44,994   316 x 300 um  45 %   current      +1522.1, +1716.6   +2.8, +7.0        0    57,428 of 57,428    5.8 min   pass           equal
+``mws_dispatch``     75,099   201 x 201 um  22 %   current      +364.5, +768.5     +39.3, +15.7      0    89,145 of 89,145    7.2 min   pass           equal
+``mws_writeback``    122,036  185 x 185 um  48 %   release 1.0  +891.7, +1038.4    +37.2, +18.5      0    124,339 of 124,339  26.4 min  pass           equal
+``mws_lifecycle``    26,894   84 x 84 um    50 %   current      +302.1, +733.3     +41.0, +16.5      0    28,623 of 28,623    8.9 min   pass           equal
+``mws_fault_queue``  2,601    28 x 28 um    57 %   current      +1507.2, +1781.8   +57.1, +19.8      0    2,657 of 2,657      1.2 min   pass           equal
+``mws_csr``          9,334    52 x 52 um    50 %   current      +711.9, +949.2     +48.7, +16.9      0    9,559 of 9,559      1.6 min   pass           equal
+``mws_glue``         2,900    41 x 41 um    17 %   current      +1063.6, +1109.0   +29.9, +17.3      0    4,122 of 4,122      1.3 min   pass           equal
 ===================  =======  ============  =====  ===========  =================  ================  ===  ==================  ========  =============  =============
 
 Every block of both variants reached the end of the flow and passes
 ``make pnr-check`` and ``make equiv-pnr``, with no router DRC violation, every
-signal net routed and no negative setup or hold slack at WC and BC.
-``make pnr-check VARIANT=a`` and ``VARIANT=b`` each passed all 172 checks of
-their 14 blocks. The tightest setup slack is that of ``mws_issue`` (+65.5 ps in
-A, +110.4 ps in B at WC), on paths from the free flags of the collectors
-(``coll.free``) to the issue outputs (``issue.stall``, ``issue.mask``). Each
-such path runs from a unit input to a unit output. The tightest hold slack is
-+1.4 ps, that of ``mws_fault_queue`` of variant B at BC. The register file rows use the
-macro placement of section 3.4.
+signal net routed and no negative setup or hold slack at WC and BC. Each
+current block was checked on its own (``make pnr-check UNIT=...``). The
+tightest setup slack is that of ``mws_issue`` (+66.8 ps in A, +98.4 ps in B
+at WC), on paths from the free flags of the collectors (``coll.free``) to the
+issue outputs (``issue.mask``). Each such path runs from a unit input to a
+unit output. The tightest hold slack is +2.8 ps, that of ``mws_rf`` of
+variant B at WC, on a path from a write data input (``rf.wr_data``) into a
+bank write register. The clock reaches that register 36 ps after the register
+from which the port delays count (section 3.2). Hold repair reached its
+margin before route there, with no buffer cap in the way. The register file
+rows use the macro placement of section 3.4.
 
 3.7 Hold Margin
 ---------------
 
-Every block is laid out with the 20 ps margin of ``syn/config.mk`` except
-two. The instruction buffer and the fault queue of variant A hold nearly every
-register through a feedback mux. At 20 ps, hold repair stopped at its cap of
-buffers (20 % of the cells) with those loops short of the margin, and BC hold
-failed after detailed route by 1.07 ps (``mws_ibuffer``) and 0.1 ps
-(``mws_fault_queue``). At 0 ps the instruction buffer failed by 0.32 ps. Both
-were therefore laid out with the margin given on the command line
-(``HOLD_SLACK_MARGIN=5`` and ``HOLD_SLACK_MARGIN=0``), and both pass. These
-two failures were seen on the RTL before release 1.0, and the release layouts
-of these two blocks took the lower margins at once. The same units of variant
-B pass at 20 ps.
+Every block is laid out with the 20 ps hold margin of ``syn/config.mk``. The
+instruction buffer and the fault queue hold nearly every register through a
+feedback mux, so most of their ends need a hold buffer. The flow passes no
+buffer cap to hold repair, which therefore stops at its default cap of 20 % of
+the cells. At release 1.0 these two units of variant A failed BC hold after
+route at 20 ps and were laid out at 5 ps and 0 ps.
+
+Both units now get a second hold repair after the clock tree, with the cap
+raised to 50 %. ``syn/config.mk`` sets it for these two units in both variants
+(``UNIT_HOLD_BUFFER_PERCENT_mws_ibuffer`` and
+``UNIT_HOLD_BUFFER_PERCENT_mws_fault_queue``), and the flow runs it from
+``syn/hold_repair.tcl`` through its hook after clock tree synthesis. The
+following table gives the runs of variant A on the current netlist, each
+checked with ``make pnr-check``.
+
+==================================  ===========================  ================  ==============
+Run (variant A)                     Hold buffers added           Hold WC, BC (ps)  ``pnr-check``
+==================================  ===========================  ================  ==============
+``mws_ibuffer``, flow alone         5,746 and 6,896, at the cap  +16.9, -4.0       fail (61 ends)
+``mws_ibuffer``, second repair      5,746, 7,528 and 116         +43.8, +16.7      pass
+``mws_fault_queue``, flow alone     376 and 450, at the cap      +30.3, +0.6       pass
+``mws_fault_queue``, second repair  376, 524 and none            +45.9, +19.3      pass
+==================================  ===========================  ================  ==============
+
+The buffers are counted in the order in which they were added: after the
+clock tree, by the second repair where it runs, and after global route. The
+second repair reaches the margin before global route in both units. In
+variant B it added 7,067 buffers to the instruction buffer and 515 to the
+fault queue, which end at +17.0 ps and +19.8 ps at BC.
 
 4. Whole Layout of Variant A
 ============================
@@ -398,11 +432,11 @@ that compares every output bit of the RTL top and all 146 input pins of each of
 the 128 register file macros, with no compare point one-sided, open or
 skipped.
 
-The following table gives the proofs of the netlists of section 2.2 on 3
-threads (``EQUIV_THREADS=3``), with a budget of 5,400 s wall given on the
+The following table gives the proofs of the netlists of section 2.2 on 2
+threads (``EQUIV_THREADS=2``), with a budget of 5,400 s wall given on the
 command line (``EQUIV_BUDGET=5400``) against the default of 3,600 s, because
 the machine was shared with layout runs and simulations at a load average of
-10 to 80. Both proofs ended within the default budget. They ran one after the
+5 to 58. Both proofs ended within the default budget. They ran one after the
 other.
 
 ==========================  ================  ================
@@ -411,7 +445,7 @@ Proof (``make equiv-rtl``)  Variant A         Variant B
 Result                      equivalent        equivalent
 Output bits compared        3,372 of 3,372    5,000 of 5,000
 Macro pins compared         18,688 of 18,688  18,688 of 18,688
-CPU time, wall time         1,601 s, 2,990 s  1,529 s, 1,886 s
+CPU time, wall time         1,695 s, 1,298 s  1,871 s, 2,179 s
 ==========================  ================  ================
 
 6.2 Glue Block
@@ -425,10 +459,10 @@ table gives the proofs on the netlists of section 2.2.
 Proof (``make equiv-glue``)   Variant A           Variant B
 ============================  ==================  ==================
 Result                        equivalent          equivalent
-Glue cells                    2,544               2,634
+Glue cells                    1,017               2,845
 Output bits compared          3,372 of 3,372      5,000 of 5,000
 Unit input pins compared      38,711 of 38,711    52,613 of 52,613
-Wall time                     2 s                 2 s
+Wall time                     6 s                 7 s
 ============================  ==================  ==================
 
 6.3 Routed Netlists
@@ -437,9 +471,11 @@ Wall time                     2 s                 2 s
 ``make equiv-pnr`` proves the routed netlist of each unit (``6_final.v``)
 equal to the module of that unit in the synthesized netlist, and the routed
 glue equal to the glue block, register by register, with the register file
-macros compared at their pins. Every block of both variants is equal
-(section 3.6). With ``make equiv-rtl`` and ``make equiv-glue`` this proves the
-chain from the RTL to the routed blocks link by link.
+macros compared at their pins. Every block of both variants is equal to the
+module that it was laid out from (section 3.6). With ``make equiv-rtl`` and
+``make equiv-glue`` this proves the chain from the current RTL to the routed
+blocks marked current, link by link. For the blocks that keep their layouts of
+release 1.0, the chain runs through the netlists of release 1.0 instead.
 
 Each proof of ``make equiv-rtl``, ``make equiv-glue`` and ``make equiv-pnr``
 is judged on its report (``tools/equiv_report.py``) as well as on its exit.
@@ -467,10 +503,10 @@ following table gives the runs on the netlist of variant A.
 ==============================================================  ================================================
 Run                                                             Outcome
 ==============================================================  ================================================
-``make equiv-planted VARIANT=a``, cell ``_2136_`` of            Counterexample in frame 1 at the data pin of
-``mws_fault_queue``                                             ``read_ptr[0]``, 1 s wall
+``make equiv-planted VARIANT=a``, cell ``_2105_`` of            Counterexample in frame 1 at the data pin of
+``mws_fault_queue``                                             ``write_ptr[1]``, 4 s wall
 ``make equiv-planted VARIANT=a PLANTED_UNIT=mws_glue``, cell    Difference at the unit pin
-``_22734_`` of the glue                                         ``u_core.u_issue.alu_saturated[0]``, 2 s wall
+``_20584_`` of the glue                                         ``u_core.u_issue.lsu_saturated``, 2 s wall
 ==============================================================  ================================================
 
 An earlier copy of the whole variant B netlist with the AND gate that drives
@@ -493,8 +529,7 @@ passes when all of the following hold:
 
 The netlists of section 2.2, with the 13 units of the core kept as modules,
 were run on the same RTL. The following table gives the figures. Both variants
-pass both seeds, and the figures equal those of the netlists of the earlier
-RTL, whose changes the smoke test does not reach.
+pass both seeds, and the figures equal those of the netlists of release 1.0.
 
 ==================================================  ===================  =======================
 Run (``make gls``)                                  Variant A            Variant B
@@ -524,4 +559,6 @@ the whole block and its GDS                 the timing between the units rests o
 Whole layout of variant A to the end        Detailed route did not close (section 4)
 Whole layout of variant B                   Laid out unit by unit only (section 4)
 Proof of a whole routed netlist             No whole layout finished detailed route
+Layout of the blocks marked release 1.0     Their RTL did not change, so they keep the
+(section 3.6) from the current netlists     layouts of release 1.0
 ==========================================  ==============================================

@@ -86,8 +86,8 @@ endif
 # Macros take about half of the cell area, so the core is sized loosely. The
 # dispatch and collector units and the glue between the units get a larger
 # core, because their edges must hold their ports (mws_dispatch has 12,793 port
-# bits in variant A and 21,364 in B, mws_opc 9,529 and 19,018, mws_glue 2,550
-# and 3,568). One figure serves both variants.
+# bits in variant A and 21,364 in B, mws_opc 9,529 and 19,018, mws_glue 1,143
+# and 2,782). One figure serves both variants.
 UNIT_UTILIZATION_mws_dispatch = 14
 UNIT_UTILIZATION_mws_opc      = 35
 UNIT_UTILIZATION_mws_glue     = 15
@@ -116,14 +116,16 @@ export PLACE_PINS_ARGS ?= -min_distance 1 -min_distance_in_tracks
 export HOLD_SLACK_MARGIN = 20
 
 # Some blocks hold nearly every register through a feedback mux, so most of
-# their ends need a hold buffer: the instruction buffer of the core, and the
-# line tracker and AXI manager of Malvasia-LSU, whose tables and channel
-# registers miss the margin at 9,293 and 2,289 ends before repair. Hold repair
-# stopped at its default cap of 20 % of the cells in these, and BC hold failed
-# after route (mws_ibuffer of variant A by 4.03 ps, mws_lsu_tracker by 4.62 ps,
-# mws_lsu_axi by 0.52 ps). They get a second hold repair after the clock tree
-# with the cap raised (hold_repair.tcl).
+# their ends need a hold buffer: the instruction buffer and the fault queue of
+# the core, and the line tracker and AXI manager of Malvasia-LSU, whose tables
+# and channel registers miss the margin at 9,293 and 2,289 ends before repair.
+# Hold repair stopped at its default cap of 20 % of the cells in these, and BC
+# hold failed after route (mws_ibuffer of variant A by 4.03 ps, mws_lsu_tracker
+# by 4.62 ps, mws_lsu_axi by 0.52 ps) or passed by 0.56 ps (mws_fault_queue of
+# variant A). They get a second hold repair after the clock tree with the cap
+# raised (hold_repair.tcl). Each figure serves both variants of the core.
 UNIT_HOLD_BUFFER_PERCENT_mws_ibuffer     = 50
+UNIT_HOLD_BUFFER_PERCENT_mws_fault_queue = 50
 UNIT_HOLD_BUFFER_PERCENT_mws_lsu_tracker = 50
 UNIT_HOLD_BUFFER_PERCENT_mws_lsu_axi     = 50
 
