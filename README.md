@@ -154,13 +154,14 @@ top module (`mws_lsu_glue`).
 `make test ONLY='regex' VARIANT=a` runs the tests whose names match, in one
 variant, and `TEST_JOBS=2` limits the parallel runs. The targets from `synth`
 on take `VARIANT=a` or `VARIANT=b`, and `pnr` needs the netlist that
-`make synth` wrote for the same variant. On the release tree of Malvasia-WS,
-in a clean clone with an empty home folder, `.ci/run` passed in 25 minutes on
-8 cores that it shared with layout runs. With Malvasia-LSU added it passed in
-36 minutes on 8 cores shared with other runs, when the mutant rows of six of
-the eight LSU units were enabled. With all eight enabled, lint, elaboration
-and the tests passed again in a clean clone, and `make mutants BLOCK=lsu`
-passed on its own.
+`make synth` wrote for the same variant. On the tree of release 1.1, in a
+clean clone with an empty home folder, `.ci/run` passed in 33 min 50 s on 8
+cores that it shared with layout runs (load average about 50): lint and
+elaboration in under a minute, `make test` of both blocks and the joint tests
+in 17.5 minutes, `make coverage` with `make formal` beside it in 7 minutes and
+`make mutants` of both blocks in 8.5 minutes. After that run only documents
+and the output capture of the test runner changed; `make test BLOCK=lsu` and
+`make mutants` were run again on the final tree.
 
 ## Measured results
 
@@ -190,11 +191,11 @@ the ASAP7 slow corner for the 3.0 ns clock.
 
 | Figure (`make synth`)                          | Variant A   | Variant B   |
 |------------------------------------------------|-------------|-------------|
-| Cells, macros included                         | 306,307     | 430,753     |
-| Flip-flops                                     | 46,496      | 62,182      |
-| Area, of which 35,224 um2 register file macros | 76,680 um2  | 95,387 um2  |
-| Period by the layout estimate of synthesis     | 1,451 ps    | 1,519 ps    |
-| Worst slack, path report before buffering      | +733.2 ps   | +614.5 ps   |
+| Cells, macros included                         | 304,692     | 431,849     |
+| Flip-flops                                     | 46,494      | 62,180      |
+| Area, of which 35,224 um2 register file macros | 76,551 um2  | 94,931 um2  |
+| Period by the layout estimate of synthesis     | 1,520 ps    | 1,590 ps    |
+| Worst slack, path report before buffering      | +718.5 ps   | +672.9 ps   |
 
 The following table summarizes the other checks. The Synthesis and Layout
 Report gives the figures of each unit and block, and the Verification Plan
@@ -202,26 +203,24 @@ gives those of the tests, coverage and mutants.
 
 | Check (target)                      | Result                                                                                                  |
 |-------------------------------------|---------------------------------------------------------------------------------------------------------|
-| Layout (`make pnr-units`, `make pnr-check`) | Laid out unit by unit: the 13 units and the glue between them in each variant, 28 blocks, each pass every sign-off check, with no router DRC violation, every signal net routed and no negative setup or hold slack at WC and BC. Tightest setup slack +65.5 ps (A) and +110.4 ps (B) at WC, tightest hold slack +1.4 ps (B, BC) |
-| Equivalence (`make equiv-rtl`, `make equiv-glue`, `make equiv-pnr`) | Both synthesized netlists equivalent to the RTL (every output bit and all 18,688 macro pins compared), both top modules equal to their glue and units, all 28 routed blocks equal to their synthesized modules. `make equiv-planted` shows a counterexample for a planted fault in a unit and in the glue |
+| Layout (`make pnr`, `make pnr-check`) | Laid out unit by unit, the 13 units and the glue between them in each variant, 28 blocks. 21 blocks were laid out again from the netlists of this release, among them every unit whose RTL changed (`mws_fetch`, `mws_pool`, `mws_issue`) and the glue in both variants, each at the 20 ps hold margin of `syn/config.mk`. Each passes every sign-off check, with no router DRC violation, every signal net routed and no negative setup or hold slack at WC and BC. Tightest setup slack +66.8 ps (A) and +98.4 ps (B) at WC, in `mws_issue`, tightest hold slack +2.8 ps (`mws_rf` of B, WC). The other 7 (`mws_rf`, `mws_dispatch`, `mws_writeback` of A, `mws_predicate`, `mws_scoreboard`, `mws_opc`, `mws_writeback` of B), whose RTL did not change, keep their release 1.0 layouts |
+| Equivalence (`make equiv-rtl`, `make equiv-glue`, `make equiv-pnr`) | Both synthesized netlists equivalent to the RTL (every output bit and all 18,688 macro pins compared), both top modules equal to their glue and units, and the 21 blocks laid out again equal to their synthesized modules. The 7 release 1.0 layouts were proved against the release 1.0 netlists only (Synthesis and Layout Report, section 8). `make equiv-planted` shows a counterexample for a planted fault in a unit and in the glue |
 | Netlist simulation (`make gls`)     | `smoke` seeds 1 and 2 pass in both variants, with all 11 control outputs known at the end of reset       |
-| Coverage (`make coverage`)          | 100 % of lines (1451 of 1451) and branches (493 of 493), both variants merged, with two exclusions whose reasons are in `dv/coverage/exclusions.txt`, and every cover point of the Verification Plan |
+| Coverage (`make coverage`)          | 100 % of lines (1450 of 1450) and branches (494 of 494), both variants merged, with the exclusions whose reasons are in `dv/coverage/exclusions.txt`, and every cover point of the Verification Plan |
 | Formal (`make formal`)              | Every proof passes with its covers: the collectors by PDR (and a bounded check to depth 24), the write arbiter at 8 entries by PDR, and the load tag table (32 tags), the result buffers (both variants' sizes) and the fault queue (8 records) by k-induction |
 | Mutants (`make mutants`)            | Of 30 rows (15 in control logic, 15 in data), 23 killed, five proved equivalent (`make mutants-prove`) and two waived with their reasons in `dv/mutants/waivers.txt` |
 
 ## Not run
 
 Synthesis, layout, equivalence and netlist simulation are not part of CI. For
-this release they were run with the make targets above on the release RTL, and
-`make synth`, `make pnr`, `make pnr-check`, `make equiv-glue`, `make equiv-pnr`
-and `make gls` were also run for variant A (layout of `mws_csr`) in a clean
-clone with an empty home folder, as the README gives them. The following were
-not run or made:
+this release they were run with the make targets above on the release RTL.
+The following were not run or made:
 
+- A layout of the 7 blocks above from the netlists of this release, and so a proof of those 7 routed blocks against them. Their RTL is unchanged, but synthesis of the whole variant changed their modules slightly.
 - A layout of the whole block in either variant, with the wires between the units, a floorplan and a GDS of the whole block.
 - A proof or simulation of a whole routed netlist, since there is none.
 - A planted fault in the whole netlist shown by `make equiv-rtl` (an earlier try ended without an answer after 1,200 s).
-- The synthesis of the flat netlists and at the balanced goal, which were run on earlier RTL only (Synthesis and Layout Report, sections 2.4 and 2.5).
+- The synthesis of the flat netlists and at the balanced goal, which were run on RTL before release 1.0 only (Synthesis and Layout Report, sections 2.4 and 2.5).
 
 ## Known issues
 
