@@ -1,3 +1,4 @@
+rtl/lsu/checkers/mws_lsu_checker_pkg.sv
 rtl/lsu/checkers/mws_lsu_request_checker.sv
 rtl/lsu/checkers/mws_lsu_bank_sched_checker.sv
 rtl/lsu/checkers/mws_lsu_smem_checker.sv

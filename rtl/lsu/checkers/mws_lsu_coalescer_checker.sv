@@ -5,6 +5,7 @@
 
 module mws_lsu_coalescer_checker
   import mws_lsu_pkg::*;
+  import mws_lsu_checker_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -173,17 +174,6 @@ module mws_lsu_coalescer_checker
   a_line_empties :
   assert property (disable iff (!rst_n || !rst_n_q) !gpart_valid && (!line_valid || line_ready) |=> !line_valid)
   else $error("coalescer: line register valid with nothing loaded");
-
-  // Offsets of lanes outside the line are don't care and may be unknown
-  function automatic logic same_offsets(logic [NUM_LANES-1:0][WORD_IDX_W-1:0] actual,
-                                        logic [NUM_LANES-1:0][WORD_IDX_W-1:0] expected,
-                                        lane_mask_t lanes);
-    logic [NUM_LANES-1:0][WORD_IDX_W-1:0] care;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      care[lane] = {WORD_IDX_W{lanes[lane]}};
-    end
-    return ((actual ^ expected) & care) == '0;
-  endfunction
 
   a_line_fields :
   assert property (disable iff (!rst_n || !rst_n_q) load |=> line_valid && line_rec.store == $past(

@@ -5,6 +5,7 @@
 
 module mws_lsu_request_checker
   import mws_lsu_pkg::*;
+  import mws_lsu_checker_pkg::*;
 #(
     localparam int unsigned PART_PTR_W   = $clog2(PART_DEPTH),
     localparam int unsigned PART_COUNT_W = PART_PTR_W + 1
@@ -77,14 +78,6 @@ module mws_lsu_request_checker
   // Addresses and store data of lanes outside the mask, and the data of a load,
   // are don't care and may be unknown. Compares mask them off so that only an
   // unknown or wrong value in a lane that is accessed fails.
-  function automatic lane_data_t lane_bits(lane_mask_t lanes);
-    lane_data_t bits;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      bits[lane] = {LANE_W{lanes[lane]}};
-    end
-    return bits;
-  endfunction
-
   function automatic logic same_shared(shared_part_t actual, shared_part_t expected);
     shared_part_t care;
     care      = '1;

@@ -5,6 +5,7 @@
 
 module mws_lsu_tracker_checker
   import mws_lsu_pkg::*;
+  import mws_lsu_checker_pkg::*;
 #(
     localparam int unsigned WRITE_COUNT_W = WRITE_IDX_W + 1
 ) (
@@ -181,17 +182,6 @@ module mws_lsu_tracker_checker
   a_alloc_free :
   assert property (ar_load |-> !read_valid_q[ar_id] && ar_id == ref_lowest)
   else $error("tracker: read entry %0d taken, lowest free entry is %0d", ar_id, ref_lowest);
-
-  // Offsets of lanes outside the line are don't care and may be unknown
-  function automatic logic same_offsets(logic [NUM_LANES-1:0][WORD_IDX_W-1:0] actual,
-                                        logic [NUM_LANES-1:0][WORD_IDX_W-1:0] expected,
-                                        lane_mask_t lanes);
-    logic [NUM_LANES-1:0][WORD_IDX_W-1:0] care;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      care[lane] = {WORD_IDX_W{lanes[lane]}};
-    end
-    return ((actual ^ expected) & care) == '0;
-  endfunction
 
   a_alloc_written :
   assert property (ar_load |=> read_valid_q[$past(
