@@ -45,21 +45,17 @@ module mws_tb_lsu
     longint                due;
   } load_t;
 
-  mws_tb_rng rng;
-  mws_tb_rng stretch_rng;
-  load_t     loads   [$];
-  int        stretch_left;
-  int        run_left;
-  longint    cycle;
-  longint    run_cycle;
-  longint    serial;
-  longint    offered;
+  mws_tb_rng     rng;
+  mws_tb_stretch stretches;
+  load_t         loads     [$];
+  longint        cycle;
+  longint        run_cycle;
+  longint        serial;
+  longint        offered;
 
   initial begin
     rng           = new(SALT);
-    stretch_rng   = new(SALT + 1);
-    stretch_left  = 0;
-    run_left      = 0;
+    stretches     = new(SALT + 1);
     cycle         = 0;
     run_cycle     = 0;
     serial        = 0;
@@ -110,37 +106,13 @@ module mws_tb_lsu
     return due[rng.below(due.size())];
   endfunction
 
-  function automatic bit stalled(longint at);
-    return stall_cycles > 0 && at >= longint'(stall_start) &&
-        at < longint'(stall_start) + longint'(stall_cycles);
-  endfunction
-
-  // Random stretches of ready low, each of 1 to stretch_max cycles, with 1 to
-  // run_max cycles of normal service between them
-  function automatic bit in_stretch();
-    if (stretch_max <= 0) return 1'b0;
-    if (stretch_left > 0) begin
-      stretch_left--;
-      return 1'b1;
-    end
-    if (run_left > 0) begin
-      run_left--;
-      return 1'b0;
-    end
-    stretch_left = int'(stretch_rng.between(1, stretch_max)) - 1;
-    run_left     = int'(stretch_rng.between(1, (run_max > 0) ? run_max : 1));
-    return 1'b1;
-  endfunction
-
   always @(posedge clk) begin
     int chosen;
     bit stretch;
 
     if (!rst_n) begin
       rng.reseed(seed ^ SALT);
-      stretch_rng.reseed(seed ^ (SALT + 1));
-      stretch_left = 0;
-      run_left     = (stretch_max > 0) ? int'(stretch_rng.between(1, (run_max > 0) ? run_max : 1)) : 0;
+      stretches.restart(seed ^ (SALT + 1), stretch_max, run_max);
       loads.delete();
       offered   = -1;
       run_cycle = 0;
@@ -176,8 +148,9 @@ module mws_tb_lsu
       end
 
       // Requests stall for a window counted from the end of reset
-      stretch = in_stretch();
-      lsu_req_ready <= rng.chance(ready_pct) && !stalled(run_cycle + 1) && !stretch;
+      stretch = stretches.step(stretch_max, run_max);
+      lsu_req_ready <= rng.chance(ready_pct) && !in_stall(run_cycle + 1, stall_start, stall_cycles)
+          && !stretch;
       run_cycle++;
     end
     cycle++;

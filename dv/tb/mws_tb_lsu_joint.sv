@@ -410,41 +410,17 @@ module mws_tb_lsu_joint
   // Backpressure of the random knobs is put on the request by a gate in
   // front of the LSU. A request that the LSU has seen keeps the gate open
   // until it is taken, because the LSU port does not allow valid to fall.
-  mws_tb_rng   gate_rng;
-  mws_tb_rng   stretch_rng;
-  logic        gate;
-  int          stretch_left;
-  int          run_left;
-  longint      run_cycle;
+  mws_tb_rng     gate_rng;
+  mws_tb_stretch stretches;
+  logic          gate;
+  longint        run_cycle;
 
   initial begin
-    gate_rng     = new(SALT + 1);
-    stretch_rng  = new(SALT + 2);
-    gate         = 1'b0;
-    stretch_left = 0;
-    run_left     = 0;
-    run_cycle    = 0;
+    gate_rng  = new(SALT + 1);
+    stretches = new(SALT + 2);
+    gate      = 1'b0;
+    run_cycle = 0;
   end
-
-  function automatic bit stalled(longint at);
-    return stall_cycles > 0 && at >= longint'(stall_start) &&
-        at < longint'(stall_start) + longint'(stall_cycles);
-  endfunction
-
-  function automatic bit in_stretch();
-    if (stretch_max <= 0) return 1'b0;
-    if (stretch_left > 0) begin
-      stretch_left--;
-      return 1'b1;
-    end
-    if (run_left > 0) begin
-      run_left--;
-      return 1'b0;
-    end
-    stretch_left = int'(stretch_rng.between(1, stretch_max)) - 1;
-    run_left     = int'(stretch_rng.between(1, (run_max > 0) ? run_max : 1));
-    return 1'b1;
-  endfunction
 
   always @(posedge clk) begin
     bit held;
@@ -452,15 +428,14 @@ module mws_tb_lsu_joint
 
     if (!rst_n) begin
       gate_rng.reseed(seed ^ SALT);
-      stretch_rng.reseed(seed ^ (SALT + 2));
-      stretch_left = 0;
-      run_left     = (stretch_max > 0) ? int'(stretch_rng.between(1, (run_max > 0) ? run_max : 1)) : 0;
-      run_cycle    = 0;
+      stretches.restart(seed ^ (SALT + 2), stretch_max, run_max);
+      run_cycle = 0;
       gate <= 1'b0;
     end else begin
       held    = lsu_req_valid && gate && !dut_req_ready;
-      stretch = in_stretch();
-      gate <= open && (held || (gate_rng.chance(ready_pct) && !stalled(run_cycle + 1) && !stretch));
+      stretch = stretches.step(stretch_max, run_max);
+      gate <= open && (held || (gate_rng.chance(ready_pct)
+          && !in_stall(run_cycle + 1, stall_start, stall_cycles) && !stretch));
       run_cycle++;
     end
   end

@@ -148,4 +148,44 @@ package mws_tb_pkg;
     endfunction
   endclass
 
+  // Random stretches of ready low, each of 1 to stretch_max cycles, with 1 to
+  // run_max cycles of normal service between them
+  class mws_tb_stretch;
+    local mws_tb_rng rng;
+    local int        stretch_left;
+    local int        run_left;
+
+    function new(int unsigned salt);
+      rng          = new(salt);
+      stretch_left = 0;
+      run_left     = 0;
+    endfunction
+
+    function void restart(int unsigned seed, int stretch_max, int run_max);
+      rng.reseed(seed);
+      stretch_left = 0;
+      run_left     = (stretch_max > 0) ? int'(rng.between(1, (run_max > 0) ? run_max : 1)) : 0;
+    endfunction
+
+    function bit step(int stretch_max, int run_max);
+      if (stretch_max <= 0) return 1'b0;
+      if (stretch_left > 0) begin
+        stretch_left--;
+        return 1'b1;
+      end
+      if (run_left > 0) begin
+        run_left--;
+        return 1'b0;
+      end
+      stretch_left = int'(rng.between(1, stretch_max)) - 1;
+      run_left     = int'(rng.between(1, (run_max > 0) ? run_max : 1));
+      return 1'b1;
+    endfunction
+  endclass
+
+  // Fixed window of ready low from a start cycle
+  function automatic bit in_stall(longint at, int start, int cycles);
+    return cycles > 0 && at >= longint'(start) && at < longint'(start) + longint'(cycles);
+  endfunction
+
 endpackage
