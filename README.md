@@ -159,9 +159,11 @@ clean clone with an empty home folder, `.ci/run` passed in 33 min 50 s on 8
 cores that it shared with layout runs (load average about 50): lint and
 elaboration in under a minute, `make test` of both blocks and the joint tests
 in 17.5 minutes, `make coverage` with `make formal` beside it in 7 minutes and
-`make mutants` of both blocks in 8.5 minutes. After that run only documents
-and the output capture of the test runner changed; `make test BLOCK=lsu` and
-`make mutants` were run again on the final tree.
+`make mutants` of both blocks in 8.5 minutes. After that run the documents,
+the output capture of the test runner and two shared helpers (a testbench
+package class and an LSU checker package) changed; `make test BLOCK=lsu`,
+`make mutants`, the joint tests and the core tests that use the helpers were
+run again on those changes.
 
 ## Measured results
 
