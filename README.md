@@ -161,9 +161,10 @@ elaboration in under a minute, `make test` of both blocks and the joint tests
 in 17.5 minutes, `make coverage` with `make formal` beside it in 7 minutes and
 `make mutants` of both blocks in 8.5 minutes. After that run the documents,
 the output capture of the test runner and two shared helpers (a testbench
-package class and an LSU checker package) changed; `make test BLOCK=lsu`,
-`make mutants`, the joint tests and the core tests that use the helpers were
-run again on those changes.
+package class and an LSU checker package) changed. `make mutants` was run
+again after the change of the test runner, and `make test BLOCK=lsu`, the
+joint tests, the core tests that use the testbench helper and two LSU mutant
+rows after the helpers.
 
 ## Measured results
 
