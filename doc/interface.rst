@@ -239,17 +239,17 @@ choice to the warps that issue, a bit decides which. It starts with scheduler
 these choices in turn. When the pointer chooses, the bit keeps its value. The
 other warp can be chosen in a later cycle.
 
-A response whose warp holds an entry at the start of the cycle waits in one
-of two park slots. A parked response is written into the buffer in a cycle in
+A response whose warp holds an entry at the start of the cycle waits in one of
+two park slots. A parked response is written into the buffer in a cycle in
 which the buffer of its warp is empty at the start of the cycle. Only one
 response is written per cycle. A parked response goes ahead of a response
 arriving in the same cycle, which then waits in a park slot itself. When both
-parked responses can be written, one is written and the other waits, and the
-order between them is free. A response is discarded when its warp is no
-longer live, or when it has to wait and both park slots stay taken. The PC
-then stays, so the same pair is requested again later. A warp's request
-remains outstanding, and the warp is not requested again, until its response
-is written or discarded.
+parked responses can be written, the one parked earlier is written first, so a
+parked response is written in the first or the second cycle in which it can be
+written. A response is discarded when its warp is no longer live, or when it
+has to wait and both park slots stay taken. The PC then stays, so the same
+pair is requested again later. A warp's request remains outstanding, and the
+warp is not requested again, until its response is written or discarded.
 
 3.6 ALU
 -------
@@ -1044,24 +1044,32 @@ when both schedulers claim in one cycle the favoured scheduler's warp takes it.
 ----------
 
 A pipe is saturated in a cycle when its request port shows valid high and
-ready low. For a load, the LSU also counts as saturated in a cycle in which
-no load tag is offered to the warp's scheduler (section 9.2). This is the case
+ready low. For a load, the LSU also counts as saturated in a cycle in which no
+load tag is offered to the warp's scheduler (section 9.2). This is the case
 when all 32 tags are in use, and in variant B also when exactly one is free
-and the other scheduler is favoured. For an instruction bound for a
-collector, the collectors count as saturated in a cycle in which no collector
-of the warp's scheduler is free, or every free one is reserved for another
-warp (section 9.3). A collector turns around in 3 cycles at best and bank
-reads serialize, so collectors that hold instructions waiting on their banks
-or their pipes cannot serve 8 warps within the bound. For an instruction that
+and the other scheduler is favoured. For an instruction bound for a collector,
+the collectors count as saturated in a cycle in which no collector of the
+warp's scheduler is free, or every free one is reserved for another warp
+(section 9.3). A collector turns around in 3 cycles at best and bank reads
+serialize, so collectors that hold instructions waiting on their banks or
+their pipes cannot serve 8 warps within the bound. For an instruction that
 needs an SFU or LSU place, its pipe also counts as saturated in a cycle in
-which 3 collectors of the scheduler take SFU or LSU places and the other of
-the two pipes is saturated. For a follower its pipe is the pipe of the place
-it needs, and an instruction that needs places of both pipes counts as
-saturated when either of them does. The other pipe is saturated here when its
-request port shows valid high and ready low. The cap of 3 (section 9.2) then
-leaves the instruction's pipe a single place, which 8 warps cannot share
-within the bound. A free tag that the load tag reservation holds for another
-warp does not count as saturation, and neither does any other missing place.
+which no place of that pipe is available to the scheduler because of the
+limits of section 9.2, which means that 2 collectors of the scheduler take a
+place of that pipe or 3 take a place of the SFU or of the LSU. For a follower
+its pipe is the pipe of the place it needs, and an instruction that needs
+places of both pipes counts as saturated when either of them does. A collector
+keeps its place until its instruction moves into the dispatch register, at
+best one turnaround, and longer while that register is taken or no result
+entry of the pipe is free. The 2 places of a pipe, or the single place that
+the cap leaves, therefore cannot serve 8 warps within the bound. A free place
+reserved for another warp (section 9.3), and a free tag that the load tag
+reservation holds for another warp, do not count as saturation.
+
+The result entries of a pipe are not counted on their own. An SFU instruction
+waits for a free SFU result entry in its collector, which keeps its place
+meanwhile, and an ALU instruction waits in its collector for a free ALU result
+entry, so each shows as missing places or collectors.
 
 The following bounds hold and are checked by assertions:
 
@@ -1557,8 +1565,9 @@ its warp's buffer                           cycle, so the response waits in a pa
 Parked response and a new response in one   The parked response is written first and
 cycle                                       the new one takes a park slot (section
                                             3.5).
-Two parked responses that can both be       One is written and the other waits. The
-written                                     order is free.
+Two parked responses that can both be       The one parked earlier is written, and the
+written                                     other is written in the next cycle
+                                            (section 3.5).
 Fetch response and a load error of its      The warp is still live in the response
 warp                                        cycle, so the response is written or
                                             parked. It is never issued, and a parked
