@@ -92,7 +92,7 @@ of them.
 
 * A transfer takes place in a cycle in which valid and ready are both high.
 * Once the sender raises valid, it holds valid and every payload bit stable
-  until the transfer.
+  until the transfer, don't-care bits included.
 * A ready output of the block does not depend combinationally on a valid input
   of the same cycle.
 * A valid output of the block and its payload do not depend combinationally on
@@ -143,12 +143,20 @@ one warp is launched per cycle. The warp that takes slot *w* in cycle *t*
 exists from cycle *t* + 1. The dispatcher must follow these rules, which are
 checked by assertions, and the behaviour is undefined when it does not:
 
-* ``launch_wg_size`` is between 1 and 32.
+* ``launch_wg_size`` is between 1 and 32 on the launch that opens a
+  workgroup.
 * Exactly ``launch_wg_size`` warps are launched for each workgroup, with the
   value given by the first launch. Later launches to the same open workgroup
   carry any value, which is ignored.
 * A workgroup index is not reused until its completion has been transferred
   (section 3.4). It may be reused from the cycle after that transfer.
+
+Barriers add a rule that no assertion checks. A barrier releases only after
+every warp of its workgroup has launched (section 7.2), and warps waiting at a
+barrier keep their slots. While its programs use barriers, the dispatcher must
+therefore either complete the launches of each workgroup before it opens the
+next, or keep the warps of all open workgroups within the 32 slots together.
+Otherwise a barrier can wait forever for warps that find no free slot.
 
 3.4 Completion
 --------------
@@ -282,14 +290,16 @@ Port                 Dir  W    Description
                                of lane *i* and bits [511:16] are zero.
 ===================  ===  ===  =================================================
 
-Operands an opcode does not read, and result lanes outside the mask, are don't
-care. A request transferred in cycle *t* must return its result in cycle
-*t* + 4 with the same tag. The ALU result has no ready and cannot be refused.
-Each request holds one of the 8 result-buffer entries of its port from
-dispatch, and the tag names that entry. An ALU instruction moves into the
-dispatch register only while an entry of its port is free. The ALU model holds
-``alu_req_ready`` high in normal runs. The block tolerates it low and then
-waits, and the 4-cycle result rule still applies to the transfer cycle.
+On the ALU, SFU and LSU ports, operands an opcode does not read, operand lanes
+outside the mask and result lanes outside the mask are don't care. Outside the
+mask a forwarded operand (section 10.2) carries the lanes of an ALU result, not
+those of the register. A request transferred in cycle *t* must return its
+result in cycle *t* + 4 with the same tag. The ALU result has no ready and
+cannot be refused. Each request holds one of the 8 result-buffer entries of its
+port from dispatch, and the tag names that entry. An ALU instruction moves into
+the dispatch register only while an entry of its port is free. The ALU model
+holds ``alu_req_ready`` high in normal runs. The block tolerates it low and
+then waits, and the 4-cycle result rule still applies to the transfer cycle.
 
 3.7 SFU
 -------
@@ -311,7 +321,7 @@ Port                 Dir  W    Description
 ``sfu_rsp_valid``    in   1    Result.
 ``sfu_rsp_ready``    out  1    The block takes the result.
 ``sfu_rsp_tag``      in   2    Tag of the request.
-``sfu_rsp_data``     in   512  Result. Lanes outside the mask are don't care.
+``sfu_rsp_data``     in   512  Result.
 ===================  ===  ===  ================================================
 
 The SFU model takes one request every 4 cycles. Its ``sfu_req_ready`` is low
@@ -347,8 +357,7 @@ Port                 Dir  W    Description
 ``lsu_rsp_valid``    in   1    Load result.
 ``lsu_rsp_ready``    out  1    The block takes the result.
 ``lsu_rsp_tag``      in   5    Load tag of the request.
-``lsu_rsp_data``     in   512  Load data. Lanes outside the mask are don't
-                               care.
+``lsu_rsp_data``     in   512  Load data.
 ``lsu_rsp_error``    in   1    The load failed (section 8.4). Data is ignored.
 ===================  ===  ===  ================================================
 
@@ -1653,9 +1662,13 @@ Two or more results for one bank            One write per bank per cycle, oldest
                                             LSU result that waits behind another in
                                             its buffer. Results of different registers
                                             may be written in any order. A result
-                                            taken in cycle *t* is written no later
-                                            than cycle *t* + 16 in variant A and
-                                            *t* + 24 in variant B.
+                                            taken in cycle *t* is written in cycle
+                                            *t* + 1 when no older result waits for
+                                            its bank and, for an SFU or load
+                                            result, no other waits in its buffer.
+                                            It is written no later than cycle
+                                            *t* + 16 in variant A and *t* + 24 in
+                                            variant B.
 Load response and a load selection          The tag of the response is free from the
                                             next cycle (section 3.8), so the load
                                             takes another tag or waits.
