@@ -271,10 +271,10 @@ computed from registers only. It is high again in the cycle after the
 response transfer of a load, two cycles after the B of the last line of a
 store, and in the cycle after the memory access of the last pass of a shared
 store (*T* + 4 for a store of one pass taken in cycle *T*). A store with a
-zero mask is done in the cycle after its take. A distributor that waits for
-``idle`` before a
-context save must also stop sending requests, since ``idle`` is still high in
-the cycle of a take.
+zero mask taken in cycle *T* is done in cycle *T* + 1 and holds ``idle`` low
+in that cycle only. A distributor that waits for ``idle`` before a context
+save must also stop sending requests, since ``idle`` is still high in the
+cycle of a take.
 
 4. Addresses
 ============
