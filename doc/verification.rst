@@ -390,8 +390,10 @@ Test                 Var.     Seeds  Covers
 ``random_mix``       A, B     6      Mixed program with backpressure, averaging
                                      2.2 sources per instruction.
 ``random_dense``     A, B     4      Short dependency distances, few registers.
-``random_loads``     A, B     2      24 warps, 300-cycle loads, one load per 16
-                                     ALU instructions, ALU busy target.
+``random_loads``     A, B     2      24 warps, 300-cycle loads, ALU busy target.
+                                     Each warp runs blocks of one load and 16
+                                     ALU instructions, and each loaded register
+                                     is read in the middle of the next block.
 ``random_faults``    A, B     4      Every fault code, late popping of records.
 ``random_reset``     A, B     2      Reset under traffic, then the whole list again.
 ``random_stress``    A, B     4      Aimed at the bounds: loads of 200 to 600
@@ -422,7 +424,12 @@ Test                 Var.     Seeds  Target
 ===================  =======  =====  ==============================================
 
 The three sweeps split one 64 by 128 output among 8, 16 or 32 warps, so each
-warp walks 64, 32 or 16 rows and the kernel is the same in all of them.
+warp walks 64, 32 or 16 rows and the kernel is the same in all of them. The
+kernel is a 3x3 convolution with one output column per lane and four output
+pixels per loop pass. A warp computes two pixels at a time as two interleaved
+accumulate chains, each an FMUL and eight FFMA. The six loads of the next two
+input rows come before each pair of chains, whose later FFMA read them, and
+loads take 20 to 40 cycles.
 
 4.1 Meetings
 ------------
