@@ -181,6 +181,13 @@ measured by `make test` on the simulator (seed 1 unless stated).
 | Bank-conflict stall, random mix (`perf_random_mix`, 4 seeds)  | 8 % maximum | 1.3 to 1.5 %   | 0.7 to 1.5 %       |
 | Wake to eligible, slot free (wake-bound checker)              | 4 cycles    | checked        | checked            |
 
+ALU busy in variant B is the mean of its two ALU ports. The convolution kernel
+runs two interleaved accumulate chains per warp at a time, four output pixels
+per loop pass, with the loads of the next input rows ahead of each pair of
+chains. In `random_loads` each loaded register is read in the middle of the
+next block of 16 ALU instructions. Section 4 of the Verification Plan
+describes both programs.
+
 In `joint_loads` every load took 300 cycles from request transfer to response
 transfer at the LSU port, with an AXI latency of 294 cycles from AR to R. The
 longest wait of a promotion candidate, which `make test` prints for every
