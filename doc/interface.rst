@@ -254,10 +254,11 @@ response is written per cycle. A parked response goes ahead of a response
 arriving in the same cycle, which then waits in a park slot itself. When both
 parked responses can be written, the one parked earlier is written first, so a
 parked response is written in the first or the second cycle in which it can be
-written. A response is discarded when its warp is no longer live, or when it
-has to wait and both park slots stay taken. The PC then stays, so the same
-pair is requested again later. A warp's request remains outstanding, and the
-warp is not requested again, until its response is written or discarded.
+written, unless its warp stops being live first and the response is discarded.
+A response is discarded when its warp is no longer live, or when it has to
+wait and both park slots stay taken. The PC then stays, so the same pair is
+requested again later. A warp's request remains outstanding, and the warp is
+not requested again, until its response is written or discarded.
 
 3.6 ALU
 -------
@@ -1036,18 +1037,21 @@ Collector and place reservations are decided again in every cycle, so each
 lasts only while its warp is the top warp and still lacks the resource.
 
 One load tag reservation serves the whole block, and it holds tags only while
-they are exhausted for its warp. While it holds, no warp of either scheduler
-other than its own warp may take a tag. A top warp claims it in a cycle in
-which its head is a load that is not elided and no load tag is offered to its
-scheduler. A free tag that the reservation holds for another warp does not make
-a claim. The reservation holds from the cycle after the claim and is kept in
-every cycle in which no tag is offered to its warp, whatever else that warp
+they are exhausted for its warp. While it holds, no other warp of its
+scheduler may take a tag. The other scheduler is offered a tag only when two
+or more are free, and never the one offered to the holder (section 9.2), so it
+keeps taking tags beside the holder. A top warp claims it in a cycle in which
+its head is a load that is not elided and no load tag is offered to its
+scheduler. A free tag that the reservation holds for another warp does not
+make a claim. The reservation holds from the cycle after the claim and is kept
+in every cycle in which no tag is offered to its warp, whatever else that warp
 lacks. It ends after the first cycle in which its warp is selected, is offered
 a tag and not selected, leaves the active pool or stops being the top warp of
 its scheduler. Its warp is offered every free tag, because its scheduler is
 favoured, so the reservation keeps a free tag from other warps in at most one
 cycle. When the reservation ends or is free, the next claimant takes it, and
-when both schedulers claim in one cycle the favoured scheduler's warp takes it.
+when both schedulers claim in one cycle the favoured scheduler's warp takes
+it.
 
 9.4 Bounds
 ----------
@@ -1065,20 +1069,24 @@ their pipes cannot serve 8 warps within the bound. For an instruction that
 needs an SFU or LSU place, its pipe also counts as saturated in a cycle in
 which no place of that pipe is available to the scheduler because of the
 limits of section 9.2, which means that 2 collectors of the scheduler take a
-place of that pipe or 3 take a place of the SFU or of the LSU. For a follower
-its pipe is the pipe of the place it needs, and an instruction that needs
-places of both pipes counts as saturated when either of them does. A collector
-keeps its place until its instruction moves into the dispatch register, at
-best one turnaround, and longer while that register is taken or no result
-entry of the pipe is free. The 2 places of a pipe, or the single place that
-the cap leaves, therefore cannot serve 8 warps within the bound. A free place
-reserved for another warp (section 9.3), and a free tag that the load tag
-reservation holds for another warp, do not count as saturation.
+place of that pipe or 3 take a place of the SFU or of the LSU. In this rule
+the pipe of a follower is the pipe of each place it needs, and an instruction
+that needs places of both pipes counts as saturated when either of them is at
+its limit. A port that refuses counts only for the pipe of the instruction
+itself. A collector keeps its place until its instruction moves into the
+dispatch register, at best one turnaround, and longer while that register is
+taken or no result entry of the pipe is free. The 2 places of a pipe, or the
+single place that the cap leaves, therefore cannot serve 8 warps within the
+bound. A free place reserved for another warp (section 9.3), and a free tag
+that the load tag reservation holds for another warp, do not count as
+saturation.
 
 The result entries of a pipe are not counted on their own. An SFU instruction
-waits for a free SFU result entry in its collector, which keeps its place
+waits in its collector for a free SFU result entry and keeps its place
 meanwhile, and an ALU instruction waits in its collector for a free ALU result
-entry, so each shows as missing places or collectors.
+entry, so both show as missing places or collectors. A load or store needs no
+result entry. While the LSU result entries are full, load responses wait and
+their tags stay in use, which shows as no tag offered.
 
 The following bounds hold and are checked by assertions:
 
@@ -1086,6 +1094,12 @@ The following bounds hold and are checked by assertions:
   later than cycle *t* + 16.
 * An active warp that is dependency-ready in every cycle from *t* on is
   selected no later than cycle *t* + 16.
+* An active warp that is dependency-ready in every cycle from *t* on is
+  selected no later than in the 16th cycle from *t* in which it is ready in
+  every respect. This bound has no exemption. It follows from section 9.3,
+  because at most 8 of those cycles pass before the warp starves, and after
+  that it loses at most one to each of the 7 other active warps of its
+  scheduler.
 * When a load or SFU result written in cycle *t* ends the long-latency wait
   (section 9.1) of a pending warp that does not wait at a barrier, that warp
   becomes a wake candidate in cycle *t* + 1 and is in the active pool
@@ -1575,8 +1589,9 @@ Parked response and a new response in one   The parked response is written first
 cycle                                       the new one takes a park slot (section
                                             3.5).
 Two parked responses that can both be       The one parked earlier is written, and the
-written                                     other is written in the next cycle
-                                            (section 3.5).
+written                                     other is written in the next cycle, or
+                                            discarded there when its warp is no
+                                            longer live (section 3.5).
 Fetch response and a load error of its      The warp is still live in the response
 warp                                        cycle, so the response is written or
                                             parked. It is never issued, and a parked
@@ -1675,9 +1690,10 @@ Load response and a load selection          The tag of the response is free from
 Both schedulers want the last load tag      The favoured scheduler takes it (section
 (variant B)                                 9.2).
 Both schedulers claim the load tag          The favoured scheduler's warp takes it
-reservation (variant B)                     (section 9.3). The other warp takes no tag
-                                            until the reservation ends, and it claims
-                                            again if it still lacks one.
+reservation (variant B)                     (section 9.3). The other warp takes a tag
+                                            only when two or more are free, and it
+                                            claims again when the reservation ends
+                                            if it still lacks one.
 ==========================================  ==========================================
 
 14. Verification View
