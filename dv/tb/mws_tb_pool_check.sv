@@ -818,7 +818,8 @@ module mws_tb_pool_check
     if ((head.sfu || behind == PIPE_SFU) && !place_available(s, PIPE_SFU)) return 1'b0;
     if ((head.load || head.store || behind == PIPE_LSU) && !place_available(s, PIPE_LSU))
       return 1'b0;
-    return !head.load || tag_offered(s) && (tag_holder < 0 || tag_holder == w);
+    return !head.load || tag_offered(s) &&
+        (tag_holder < 0 || tag_holder == w || scheduler_of(tag_holder) != s);
   endfunction
 
   function automatic bit holds_alu_follower(int unsigned w);
@@ -1582,7 +1583,8 @@ module mws_tb_pool_check
           if (d.load) begin
             loads_out[w]++;
             tags_in_use++;
-            if (holder_now >= 0 && holder_now != int'(w)) begin
+            // The reservation keeps tags only from its own scheduler
+            if (holder_now >= 0 && holder_now != int'(w) && scheduler_of(holder_now) == s) begin
               reserved_tag_takes++;
               fail($sformatf("warp %0d took a load tag while the reservation held for warp %0d",
                              w, holder_now));

@@ -38,16 +38,21 @@ module mws_issue
   // One tag reservation serves the whole block. It stays with its warp while
   // that warp is its scheduler's longest-waiting starving warp and not yet
   // ready, and otherwise passes to a claimant, the favoured scheduler first.
+  // It keeps tags only from the other warps of the holder's scheduler. The
+  // other scheduler never sees the tag offered to the holder, and blocking it
+  // as well would let claims taken in turn on one side starve the other.
   logic [NUM_SCHED-1:0][LOCAL_WARPS-1:0] tag_res_q;
   logic [NUM_SCHED-1:0][LOCAL_WARPS-1:0] tag_res_d;
-  logic                                  tag_held;
+  logic [NUM_SCHED-1:0]                  tag_held;
   logic [NUM_SCHED-1:0]                  tag_keep;
   logic [NUM_SCHED-1:0]                  tag_claim;
   logic [NUM_SCHED-1:0][LOCAL_WARPS-1:0] tag_claimant;
   logic [NUM_SCHED-1:0]                  tag_avail;
   logic [NUM_SCHED-1:0][ LOAD_TAG_W-1:0] tag_offer;
 
-  assign tag_held = |tag_res_q;
+  always_comb begin
+    for (int s = 0; s < NUM_SCHED; s++) tag_held[s] = |tag_res_q[s];
+  end
 
   if (NUM_SCHED == 2) begin : g_tag_pair
 
@@ -180,7 +185,7 @@ module mws_issue
         .warp_long       (warp_long),
         .tag_avail       (tag_avail[s]),
         .tag             (tag_offer[s]),
-        .tag_held        (tag_held),
+        .tag_held        (tag_held[s]),
         .tag_holder      (tag_res_q[s]),
         .alu_saturated   (alu_saturated[s]),
         .sfu_saturated   (sfu_saturated),

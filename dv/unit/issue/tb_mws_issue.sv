@@ -462,7 +462,7 @@ module tb_mws_issue
 
   function automatic bit tag_blocked(int w);
     return collector_bound(w) && head.entry[w].iclass == CLASS_LOAD && ref_tag_warp >= 0 &&
-        ref_tag_warp != w;
+        ref_tag_warp != w && sched_of(ref_tag_warp) == sched_of(w);
   endfunction
 
   // Which structural resources the head lacks, as a RES_* bit set
