@@ -232,32 +232,31 @@ module mws_issue_checker
   // ---------------------------------------------------------------------------
   // The window counts the cycles a warp stays dependency-ready and unselected.
   // It restarts on a saturated resource of the head: its pipe port refusing a
-  // request, no tag offered for a load, or no collector free for it. A missing
-  // place or a free tag held for another warp does not restart it. A wait
+  // request, no tag offered for a load, no collector free for it, or no place
+  // left by the quota or the cap for a pipe it needs, itself or as a follower.
+  // A free place or tag reserved for another warp does not restart it. A wait
   // behind the follower rule restarts it too, as the bound exempts it.
-  // While the cap of three is reached and one long pipe stalls, the pipe of
-  // the other place counts as saturated too, because its single place cannot
-  // serve every warp within the bound.
-  logic                              cap_reached;
+  logic                              sfu_limit;
+  logic                              lsu_limit;
   logic [LOCAL_WARPS-1:0]            place_sfu;
   logic [LOCAL_WARPS-1:0]            place_lsu;
-  logic [LOCAL_WARPS-1:0]            cap_stall;
   logic [LOCAL_WARPS-1:0]            behind_wait;
   logic [LOCAL_WARPS-1:0]            saturated;
   logic [LOCAL_WARPS-1:0]            exempt;
   logic [LOCAL_WARPS-1:0][AGE_W-1:0] bound_age;
 
-  assign cap_reached = $countones(sfu_place | lsu_place) >= COLL_LONG_QUOTA;
+  assign sfu_limit = $countones(sfu_place) >= COLL_SFU_QUOTA ||
+      $countones(sfu_place | lsu_place) >= COLL_LONG_QUOTA;
+  assign lsu_limit = $countones(lsu_place) >= COLL_LSU_QUOTA ||
+      $countones(sfu_place | lsu_place) >= COLL_LONG_QUOTA;
   assign place_sfu = needs_sfu | (coll_bound & behind_sfu);
   assign place_lsu = needs_lsu | (coll_bound & behind_lsu);
-
-  assign cap_stall = {LOCAL_WARPS{cap_reached}} &
-      ((place_sfu & {LOCAL_WARPS{lsu_saturated}}) | (place_lsu & {LOCAL_WARPS{sfu_saturated}}));
 
   always_comb begin
     for (int i = 0; i < LOCAL_WARPS; i++) begin
       saturated[i] = (needs_sfu[i] && sfu_saturated) || (needs_lsu[i] && lsu_saturated) ||
-          (needs_tag[i] && lack_tag[i]) || miss_coll[i] || cap_stall[i] ||
+          (needs_tag[i] && lack_tag[i]) || miss_coll[i] || (place_sfu[i] && sfu_limit) ||
+          (place_lsu[i] && lsu_limit) ||
           (coll_bound[i] && !needs_sfu[i] && !needs_lsu[i] && alu_saturated);
     end
   end

@@ -17,6 +17,7 @@ module tb_mws_issue
   localparam int unsigned PHASE_LEN = 2000;
   localparam int unsigned RESET_AT = CYCLES / 2;
   localparam int unsigned WAIT_LIMIT = 31;
+  localparam int unsigned ISSUE_BOUND = 16;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and interfaces
@@ -27,8 +28,6 @@ module tb_mws_issue
   logic [NUM_SCHED-1:0] alu_saturated;
   logic                 sfu_saturated;
   logic                 lsu_saturated;
-
-  // Pipe refusals of the previous cycle, which select the places under the cap
   logic [NUM_WARPS-1:0] ready;
   logic [NUM_WARPS-1:0] dep_ready_any;
 
@@ -87,6 +86,9 @@ module tb_mws_issue
   int   pct_tag;
   int   pct_disable;
   int   pct_pool;
+  int   pct_keep;
+  int   pct_sfu_stall;
+  int   pct_lsu_stall;
 
   // Issue of the previous cycle as the reference saw it
   bit   last_valid   [NUM_SCHED];
@@ -162,6 +164,8 @@ module tb_mws_issue
   int                     n_long_cap;
   int                     n_tag_handover;
   int                     n_full_order;
+  int                     place_run      [NUM_WARPS];
+  int                     n_place_idle;
 
   function automatic int sched_of(int w);
     return (NUM_SCHED == 1) ? 0 : (w % NUM_SCHED);
@@ -292,6 +296,12 @@ module tb_mws_issue
     pct_disable = chance(30) ? 3 : 0;
     pct_pool    = $urandom_range(1, 6);
 
+    // Collectors with SFU or LSU places that stay busy while both ports take
+    // their requests, as when every result entry of the pipe is taken
+    pct_keep      = chance(25) ? 97 : 0;
+    pct_sfu_stall = (pct_keep != 0) ? 0 : 60;
+    pct_lsu_stall = (pct_keep != 0) ? 0 : 50;
+
     // Scarce collectors and tags let several warps reach the top wait count
     if (chance(20)) begin
       pct_free = $urandom_range(2, 6);
@@ -369,6 +379,7 @@ module tb_mws_issue
 
     // Collectors and tags
     for (int c = 0; c < NUM_COLL; c++) begin
+      if ((coll.holds_sfu[c] || coll.holds_lsu[c]) && chance(pct_keep)) continue;
       coll.free[c]      = chance(pct_free);
       coll.holds_sfu[c] = !coll.free[c] && chance(35);
       coll.holds_lsu[c] = !coll.free[c] && !coll.holds_sfu[c] && chance(45);
@@ -379,8 +390,8 @@ module tb_mws_issue
       ldtag.tag[s]     = LOAD_TAG_W'($urandom);
       alu_saturated[s] = chance(5);
     end
-    sfu_saturated = chance(60);
-    lsu_saturated = chance(50);
+    sfu_saturated = chance(pct_sfu_stall);
+    lsu_saturated = chance(pct_lsu_stall);
 
     // The cap keeps one collector of each scheduler without an SFU or LSU place
     for (int s = 0; s < NUM_SCHED; s++) begin
@@ -718,6 +729,7 @@ module tb_mws_issue
       ref_hold[w]     = 1'b0;
       ref_long_sfu[w] = 1'b0;
       ref_full_since[w] = 0;
+      place_run[w]      = 0;
     end
     ref_time = 0;
     for (int s = 0; s < NUM_SCHED; s++) begin
@@ -732,7 +744,23 @@ module tb_mws_issue
     ref_tag_warp = -1;
   endtask
 
+  // Dependency-ready warps kept out only by the place limits, with the port of
+  // that pipe taking requests, for as long as the issue bound
+  task automatic count_place_waits();
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      automatic int s = sched_of(w);
+      automatic bit picked = exp_valid[s] && exp_warp[s] == w;
+      automatic bit held_out = (wants(w, 1) && no_place(s, 1) && !sfu_saturated) ||
+          (wants(w, 0) && no_place(s, 0) && !lsu_saturated);
+      if (exp_dep[w] && held_out && !picked && (lacking(w) & (1 << RES_COLL)) == 0)
+        place_run[w]++;
+      else place_run[w] = 0;
+      if (place_run[w] == ISSUE_BOUND) n_place_idle++;
+    end
+  endtask
+
   task automatic commit_reference();
+    count_place_waits();
     ref_time++;
     for (int w = 0; w < NUM_WARPS; w++) begin
       if (nxt_wait[w] == WAIT_LIMIT && ref_wait[w] != WAIT_LIMIT) ref_full_since[w] = ref_time;
@@ -890,6 +918,7 @@ module tb_mws_issue
     if (n_long_cap == 0) n_missing++;
     if (NUM_SCHED == 2 && n_tag_handover == 0) n_missing++;
     if (n_full_order == 0) n_missing++;
+    if (n_place_idle == 0) n_missing++;
 
     $display("outcomes coll %0d elided %0d taken %0d fault %0d (divergent %0d)", n_outcome[0],
              n_outcome[1], n_outcome[2], n_outcome[3], n_divergent);
@@ -904,6 +933,8 @@ module tb_mws_issue
     $display("tag reservation handed over %0d, short of a place by the cap on both pipes %0d",
              n_tag_handover, n_long_cap);
     $display("top warps at the top count ordered against launch age %0d", n_full_order);
+    $display("warps held out by the place limits with the port taking requests for %0d cycles %0d",
+             ISSUE_BOUND, n_place_idle);
     if (n_missing != 0) begin
       $display("%0d coverage goals not reached", n_missing);
       n_errors++;
