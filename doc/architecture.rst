@@ -317,10 +317,12 @@ exhausted tags hold back none. The two pipes together never hold a fourth
 collector, so one collector of each scheduler keeps turning over for ALU work.
 One collector serves six ALU warps only about every 18 cycles, so the issue
 bound counts a cycle without a free collector as saturated, as it counts a
-stalled pipe. When three collectors take places and one of the two pipes
-stalls, the other pipe is left a single place. In such a cycle the bound also
-counts the other pipe as saturated for an instruction that needs a place of
-it.
+stalled pipe. For an instruction that needs a place of a pipe, the bound also
+counts that pipe as saturated in a cycle in which the quota or the cap leaves
+it no place. Places can stay taken while the request port is idle, because a
+collector keeps its place until its instruction moves into the dispatch
+register, and an SFU instruction moves only while one of the four SFU result
+entries is free. A free place reserved for another warp does not count.
 
 The longest-waiting starving warp of each scheduler has the resources it lacks
 reserved from the next cycle. A quota place is reserved whenever the warp
