@@ -55,6 +55,14 @@ module mws_fetch_checker
   logic                 transfer;
   logic [NUM_WARPS-1:0] running_q;
 
+  logic [PARK_SLOTS-1:0]             park_ready;
+  logic [PARK_SLOTS-1:0]             park_pushed;
+  logic [PARK_SLOTS-1:0]             park_filled;
+  logic [PARK_SLOTS-1:0]             park_valid_q;
+  logic [PARK_SLOTS-1:0][WARP_W-1:0] park_warp_q;
+  logic                              older_slot;
+  logic                              older_slot_q;
+
   assign transfer = ic_req_valid && ic_req_ready;
 
   always_ff @(posedge clk) begin
@@ -134,6 +142,30 @@ module mws_fetch_checker
   // ---------------------------------------------------------------------------
   // Park
   // ---------------------------------------------------------------------------
+  // A slot is filled when it turns valid or changes warp. A refill in the
+  // cycle a slot leaves always brings another warp, because a parked warp has
+  // no fetch in flight (a_park_not_flying).
+  always_comb begin
+    older_slot = older_slot_q;
+    for (int k = 0; k < PARK_SLOTS; k++) begin
+      park_ready[k]  = park_valid[k] && running[park_warp[k]] && buffer_empty[park_warp[k]];
+      park_pushed[k] = park_valid[k] && push_valid && push_warp == park_warp[k];
+      park_filled[k] = park_valid[k] && (!park_valid_q[k] || park_warp[k] != park_warp_q[k]);
+      if (park_filled[k]) older_slot = !1'(k);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      park_valid_q <= '0;
+      older_slot_q <= 1'b0;
+    end else begin
+      park_valid_q <= park_valid;
+      park_warp_q  <= park_warp;
+      older_slot_q <= older_slot;
+    end
+  end
+
   for (genvar k = 0; k < PARK_SLOTS; k++) begin : g_park
     a_park_pending :
     assert property (@(posedge clk) disable iff (!rst_n) park_valid[k] |-> pending[park_warp[k]]);
@@ -141,15 +173,25 @@ module mws_fetch_checker
     a_park_not_flying :
     assert property (@(posedge clk) disable iff (!rst_n) park_valid[k] |-> !in_flight[park_warp[k]]);
 
-    // A ready slot pushes unless a lower slot is ready too.
+    // A ready slot pushes unless the other slot is ready and older.
     a_park_leaves :
     assert property (@(posedge clk) disable iff (!rst_n)
-      park_valid[k] && running[park_warp[k]] && buffer_empty[park_warp[k]]
-      |-> push_valid && push_warp == park_warp[k] || (k > 0 && push_valid));
+      park_ready[k] && !(&park_ready && older_slot != 1'(k)) |-> park_pushed[k]);
+
+    // A ready slot passed over keeps its response, which is pushed in the
+    // next cycle unless its warp has left meanwhile.
+    a_park_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      park_ready[k] && !park_pushed[k]
+      |=> park_valid[k] && park_warp[k] == $past(park_warp[k]) &&
+          (park_pushed[k] || !running[park_warp[k]]));
 
     c_park_push :
+    cover property (@(posedge clk) disable iff (!rst_n) park_pushed[k]);
+
+    c_park_older_first :
     cover property (@(posedge clk) disable iff (!rst_n)
-      park_valid[k] && push_valid && push_warp == park_warp[k]);
+      &park_ready && older_slot == 1'(k) && park_pushed[k]);
   end
 
   if (PARK_SLOTS > 1) begin : g_park_pair

@@ -257,6 +257,7 @@ module mws_fetch
   park_vec_t                                 park_kill;
   park_vec_t                                 park_leave;
   park_vec_t                                 park_take;
+  logic                                      park_older;
   logic                                      park_push;
   logic      [    WARP_W-1:0]                park_push_warp;
   logic      [ IC_DATA_W-1:0]                park_push_data;
@@ -265,8 +266,7 @@ module mws_fetch
   logic                                      response_push;
   logic                                      response_park;
 
-  // The lowest ready slot pushes and the lowest slot left free takes a
-  // waiting response.
+  // Of two ready slots the older pushes. A response takes the lowest free slot.
   always_comb begin
     park_push       = 1'b0;
     park_push_warp  = '0;
@@ -276,7 +276,10 @@ module mws_fetch
     for (int k = 0; k < PARK_SLOTS; k++) begin
       park_ready[k] = park_valid[k] && warps.running[park_warp[k]] && buffer_empty[park_warp[k]];
       park_kill[k]  = park_valid[k] && !warps.running[park_warp[k]];
-      if (park_ready[k] && !park_push) begin
+    end
+
+    for (int k = 0; k < PARK_SLOTS; k++) begin
+      if (park_ready[k] && (!(&park_ready) || park_older == 1'(k))) begin
         park_push       = 1'b1;
         park_push_warp  = park_warp[k];
         park_push_data  = park_data[k];
@@ -298,11 +301,15 @@ module mws_fetch
     end
   end
 
+  // The slot filled last is the younger. A lowest-first order would let a
+  // response arriving in every cycle refill slot 0 and hold slot 1 back.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       park_valid <= '0;
+      park_older <= 1'b0;
     end else begin
       park_valid <= park_take | (park_valid & ~park_leave);
+      if (response_park) park_older <= park_take[0];
     end
   end
 
