@@ -124,19 +124,25 @@ warps of the two schedulers. With a fixed order the odd scheduler would lose
 every meeting and wait about twice as long for the port.
 
 A response is written into the buffer when the buffer is empty. Otherwise it
-waits in one of two park slots, which hold the raw 128-bit pair, and is
-written in the first cycle the buffer is empty. A parked response goes ahead
-of a new one, so the source of the decoders is known from registers, and the
-new response then takes a park slot. With both slots taken a waiting response
-is dropped and the pair is asked for again, because the PC moves only when
-the words are written. Each warp increments its own PC on that write, so the
-response warp selects only an enable and not an adder input. When the PC is
-even both words of the pair are kept, and when it is odd only the upper word
-is kept. No second entry with control effect is fetched past, so a taken
-branch never meets an outstanding fetch of its warp. A taken branch loads the
-target PC one cycle after the issue, from registers, and flushes the buffer.
-An error response is written into the buffer as a fetch-fault entry, which
-faults only if it reaches the head.
+waits in one of two park slots, which hold the raw 128-bit pair, until the
+buffer of its warp is empty. A parked response goes ahead of a new one, so the
+source of the decoders is known from registers, and the new response then
+takes the lowest free slot. When both parked responses can be written, the one
+parked earlier goes first. A register bit records which slot was filled last,
+and a parked response is therefore written in the first or the second cycle in
+which it can be written. A fixed order by slot would not bound the wait. In
+variant B a response can arrive in nearly every cycle, and each would refill
+the lower slot and be written ahead of the response in the upper slot. With
+both slots taken a waiting response is dropped and the pair is asked for
+again, because the PC moves only when the words are written. Each warp
+increments its own PC on that write, so the response warp selects only an
+enable and not an adder input. When the PC is even both words of the pair are
+kept, and when it is odd only the upper word is kept. No second entry with
+control effect is fetched past, so a taken branch never meets an outstanding
+fetch of its warp. A taken branch loads the target PC one cycle after the
+issue, from registers, and flushes the buffer. An error response is written
+into the buffer as a fetch-fault entry, which faults only if it reaches the
+head.
 
 5. Scoreboard and Forwarding
 ============================
