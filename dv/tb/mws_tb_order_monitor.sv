@@ -78,10 +78,11 @@ module mws_tb_order_monitor
   bit              parked      [NUM_WARPS];
   int              entries     [NUM_WARPS];
   logic [PC_W-1:0] fetch_pc    [NUM_WARPS];
+  int              park_order  [$];
 
-  // The buffer model holds while nothing outside it happens: no branch, no
-  // fault, no dropped response. Otherwise choices are no longer known
-  // exactly, and judging stops.
+  // The buffer model holds while nothing outside it happens: no branch and
+  // no fault. Otherwise choices are no longer known exactly, and judging
+  // stops. A dropped response leaves the PC, so the warp waits again.
   bit              fetch_known;
   bit              issue_turn;
   int              favoured;
@@ -91,7 +92,11 @@ module mws_tb_order_monitor
   int unsigned     pointer_meetings;
   int unsigned     self_meetings;
   int unsigned     turns_judged;
+  int unsigned     parks_both;
+  int unsigned     parks_ahead;
+  int unsigned     drops;
   logic            hit_meeting;
+  logic            hit_parks_both;
   int unsigned     meeting_wins           [NUM_SCHED];
   int              fetch_errors;
   string           fetch_stop;
@@ -130,6 +135,9 @@ module mws_tb_order_monitor
     pointer_meetings = 0;
     self_meetings    = 0;
     turns_judged     = 0;
+    parks_both       = 0;
+    parks_ahead      = 0;
+    drops            = 0;
     foreach (meeting_wins[s]) meeting_wins[s] = 0;
     issue_turn       = 1'b1;
     favoured         = 0;
@@ -190,8 +198,11 @@ module mws_tb_order_monitor
     bit [NUM_WARPS-1:0] wait_side;
     bit                 written;
     int                 winner;
+    int                 writable [$];
+    int                 found    [$];
 
-    hit_meeting <= 1'b0;
+    hit_meeting    <= 1'b0;
+    hit_parks_both <= 1'b0;
     if (!trace.rst_n) begin
       foreach (live[w]) begin
         live[w]        = 1'b0;
@@ -199,6 +210,7 @@ module mws_tb_order_monitor
         parked[w]      = 1'b0;
         entries[w]     = 0;
       end
+      park_order.delete();
       expect_choice = 1'b0;
       issue_turn    = 1'b1;
       favoured      = 0;
@@ -234,7 +246,14 @@ module mws_tb_order_monitor
           issuing[warp] = 1'b1;
           opcode        = opcode_at(trace.issue_pc[s]);
           left_behind   = opcode_at(trace.issue_pc[s] + 1'b1);
-          if (entries[warp] == 0) stop_fetch($sformatf("issue of warp %0d with no entry in the model", warp));
+          if (entries[warp] == 0) begin
+            if (fetch_known && fetch_enable) begin
+              fetch_errors++;
+              $display("ERROR order: warp %0d issues pc 0x%06h at cycle %0d before its fetch response can have been written",
+                       warp, trace.issue_pc[s], cycle);
+            end
+            stop_fetch($sformatf("issue of warp %0d with no entry in the model", warp));
+          end
           if (!trace.issue_elided[s] && opcode == OP_BRA) stop_fetch("taken branch");
           choosable[s] = live[warp] && !outstanding[warp] &&
               !(!trace.issue_elided[s] && opcode inside {OP_EXIT, OP_BRA}) &&
@@ -280,30 +299,41 @@ module mws_tb_order_monitor
         if (wait_side != '0) issue_turn = !issue_turn;
       end
 
-      // Buffer model. A parked response is written in the first cycle that
-      // starts with an empty buffer, and a response of that cycle parks.
-      written = 1'b0;
-      foreach (parked[w]) begin
-        if (parked[w] && entries[w] == 0) begin
-          parked[w]      = 1'b0;
-          outstanding[w] = 1'b0;
-          entries[w]     = fetch_pc[w][0] ? 1 : 2;
-          fetch_pc[w]    = fetch_pc[w] + PC_W'(entries[w]);
-          written        = 1'b1;
-        end
+      // Buffer model. One response is written per cycle, into a buffer empty
+      // at the start of the cycle. A parked response goes first, the one
+      // parked earlier when both can be written, and a response of that
+      // cycle parks.
+      written  = 1'b0;
+      writable = park_order.find_index with (entries[item] == 0);
+      if (writable.size() > 1 && fetch_known) begin
+        parks_both++;
+        hit_parks_both <= fetch_enable;
+      end
+      if (writable.size() > 0) begin
+        warp = park_order[writable[0]];
+        park_order.delete(writable[0]);
+        parked[warp]      = 1'b0;
+        outstanding[warp] = 1'b0;
+        entries[warp]     = fetch_pc[warp][0] ? 1 : 2;
+        fetch_pc[warp]    = fetch_pc[warp] + PC_W'(entries[warp]);
+        written           = 1'b1;
       end
       if (ic_rsp_valid) begin
         warp = ic_rsp_warp;
         if (ic_rsp_error) stop_fetch("fetch error");
+        if (written && fetch_known) parks_ahead++;
         if (!live[warp]) begin
           outstanding[warp] = 1'b0;
         end else if (entries[warp] == 0 && !written) begin
           outstanding[warp] = 1'b0;
           entries[warp]     = fetch_pc[warp][0] ? 1 : 2;
           fetch_pc[warp]    = fetch_pc[warp] + PC_W'(entries[warp]);
+        end else if (parks_taken() >= 2) begin
+          outstanding[warp] = 1'b0;
+          if (fetch_known) drops++;
         end else begin
-          if (parks_taken() >= 2) stop_fetch("response with both park slots taken");
           parked[warp] = 1'b1;
+          park_order.push_back(int'(warp));
         end
       end
       for (int s = 0; s < NUM_SCHED; s++) begin
@@ -314,6 +344,8 @@ module mws_tb_order_monitor
         end
       end
       if (trace.launch_fire) begin
+        found = park_order.find_first_index with (item == int'(trace.launch_warp));
+        if (found.size() > 0) park_order.delete(found[0]);
         live[trace.launch_warp]        = 1'b1;
         outstanding[trace.launch_warp] = 1'b0;
         parked[trace.launch_warp]      = 1'b0;
@@ -480,6 +512,8 @@ module mws_tb_order_monitor
              meetings, meetings_judged, meetings_waiting, self_meetings, pointer_meetings, meeting_wins[0],
              (NUM_SCHED > 1) ? meeting_wins[NUM_SCHED-1] : 0, turns_judged,
              fetch_known ? "" : $sformatf(", judging stopped by %s", fetch_stop));
+    $display("ORDER fetch responses written with both park slots writable %0d, parked responses written ahead of a new response %0d, responses dropped %0d",
+             parks_both, parks_ahead, drops);
     $display("ORDER shared dispatch moves SFU %0d (%0d against the other scheduler), LSU %0d (%0d), same-cycle ties %0d, requests out of the held order %0d",
              sfu_decisions, sfu_both, lsu_decisions, lsu_both, ties_judged, unmatched);
   endfunction
@@ -489,6 +523,8 @@ module mws_tb_order_monitor
   // Cover points
   c_fetch_meeting_judged :
   cover property (@(posedge trace.clk) disable iff (!trace.rst_n) hit_meeting);
+  c_parks_both_writable :
+  cover property (@(posedge trace.clk) disable iff (!trace.rst_n) hit_parks_both);
   c_sfu_move_judged : cover property (@(posedge trace.clk) disable iff (!trace.rst_n) hit_sfu_move);
   c_lsu_move_judged : cover property (@(posedge trace.clk) disable iff (!trace.rst_n) hit_lsu_move);
 

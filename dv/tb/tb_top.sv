@@ -859,6 +859,136 @@ module tb
   );
 
   // ---------------------------------------------------------------------------
+  // Fetch saturation
+  // ---------------------------------------------------------------------------
+  // Bound on the gap between two ALU transfers of one warp in fetch_saturation,
+  // with every port ready and each fetch answered in the cycle after its
+  // request. A warp whose buffer empties at a selection is chosen for the
+  // port within 32 cycles, because the waiting warps get at least every
+  // second choice and at most 15 other warps are ahead of it under the
+  // pointer. The request follows 1 cycle later and the response 1 cycle after
+  // that. A response parked behind an older parked one is written at most 2
+  // cycles later, the head is valid in the next cycle, and the warp is then
+  // selected within 16 cycles, 53 cycles after the selection before. Between
+  // selection and transfer an IADD waits for at most 7 older collectors on
+  // each of its two banks and 3 older ALU collectors of its scheduler, which
+  // adds 10 cycles. The 16-cycle bound needs collectors that are not
+  // saturated, so a gap over the bound in a window of saturated collectors
+  // still fails here and has to be examined.
+  localparam int FETCH_GAP_BOUND = 63;
+
+  // Both schedulers of variant B together take one pair a cycle at full rate,
+  // which is all the port delivers
+  localparam int FETCH_BUSY_PCT = 90;
+
+  int fetch_last_transfer[NUM_WARPS];
+  bit fetch_past_prologue[NUM_WARPS];
+  int fetch_largest_gap  [NUM_WARPS];
+  int fetch_gap_end      [NUM_WARPS];
+  bit fetch_window_open;
+  bit fetch_window_closed;
+  int fetch_window_cycles;
+  int fetch_request_cycles;
+  int fetch_response_cycles;
+
+  // Every port is ready and the fetch latency fixed, so the seed alone would
+  // change nothing. Seed 1 launches back to back, and later seeds space the
+  // launches 0 to 3 cycles apart at random, which shifts the warps against
+  // each other.
+  mws_tb_rng fetch_rng;
+
+  initial fetch_rng = new(32'hF37C);
+
+  always @(posedge clk) begin
+    if (!rst_n) fetch_rng.reseed(seed);
+    else if (test_name == "fetch_saturation" && seed > 1 && launch_valid && launch_ready)
+      launch_gap <= int'(fetch_rng.below(4));
+  end
+
+  // Fetch use is counted from the first IADD transfer to the first store,
+  // while every warp that started still runs its IADD
+  always @(posedge clk) begin
+    int unsigned warp;
+    if (!rst_n) begin
+      foreach (fetch_past_prologue[w]) begin
+        fetch_past_prologue[w] = 1'b0;
+        fetch_largest_gap[w]   = 0;
+      end
+      fetch_window_open     = 1'b0;
+      fetch_window_closed   = 1'b0;
+      fetch_window_cycles   = 0;
+      fetch_request_cycles  = 0;
+      fetch_response_cycles = 0;
+    end else begin
+      if (trace.launch_fire) begin
+        fetch_past_prologue[trace.launch_warp] = 1'b0;
+        fetch_largest_gap[trace.launch_warp]   = 0;
+      end
+
+      for (int port = 0; port < NUM_ALU; port++) begin
+        if (!(alu_req_valid[port] && alu_req_ready[port])) continue;
+        warp = int'(alu_req_warp[port]);
+        if (fetch_past_prologue[warp] &&
+            cycle - fetch_last_transfer[warp] > fetch_largest_gap[warp]) begin
+          fetch_largest_gap[warp] = cycle - fetch_last_transfer[warp];
+          fetch_gap_end[warp]     = cycle;
+        end
+        if (alu_req_op[port] == OP_IADD) begin
+          fetch_past_prologue[warp] = 1'b1;
+          if (!fetch_window_closed) fetch_window_open = 1'b1;
+        end
+        fetch_last_transfer[warp] = cycle;
+      end
+
+      if (lsu_req_valid && lsu_req_ready && lsu_req_store) begin
+        fetch_window_open   = 1'b0;
+        fetch_window_closed = 1'b1;
+      end
+      if (fetch_window_open) begin
+        fetch_window_cycles++;
+        if (ic_req_valid && ic_req_ready) fetch_request_cycles++;
+        if (ic_rsp_valid) fetch_response_cycles++;
+      end
+    end
+  end
+
+  function automatic void check_fetch_saturation();
+    int    largest;
+    int    measured;
+    real   request_pct;
+    real   response_pct;
+    string gaps;
+
+    largest  = 0;
+    measured = 0;
+    gaps     = "";
+    foreach (fetch_past_prologue[w]) begin
+      if (!fetch_past_prologue[w]) continue;
+      measured++;
+      gaps = {gaps, $sformatf(" %0d:%0d", w, fetch_largest_gap[w])};
+      if (fetch_largest_gap[w] > largest) largest = fetch_largest_gap[w];
+      if (fetch_largest_gap[w] > FETCH_GAP_BOUND)
+        tb_fail($sformatf("warp %0d waited %0d cycles between ALU transfers up to cycle %0d, bound %0d",
+                          w, fetch_largest_gap[w], fetch_gap_end[w], FETCH_GAP_BOUND));
+    end
+
+    request_pct  = 100.0 * fetch_request_cycles / ((fetch_window_cycles > 0) ? fetch_window_cycles : 1);
+    response_pct = 100.0 * fetch_response_cycles / ((fetch_window_cycles > 0) ? fetch_window_cycles : 1);
+    $display("FETCH largest ALU transfer gap %0d cycles (bound %0d), per warp%s", largest,
+             FETCH_GAP_BOUND, gaps);
+    $display("FETCH window %0d cycles, request transfers in %0d (%0.1f%%), responses in %0d (%0.1f%%)",
+             fetch_window_cycles, fetch_request_cycles, request_pct, fetch_response_cycles,
+             response_pct);
+
+    if (measured == 0) tb_fail("no warp reached its IADD");
+    if (u_order_monitor.parks_both == 0)
+      tb_fail("no cycle in which both parked fetch responses could be written");
+    if (NUM_SCHED > 1 && request_pct < real'(FETCH_BUSY_PCT))
+      tb_fail($sformatf("fetch port carried a request in %0.1f%% of the window, %0d%% needed",
+                        request_pct, FETCH_BUSY_PCT));
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Performance window
   // ---------------------------------------------------------------------------
   longint perf_cycles;
@@ -1994,6 +2124,7 @@ module tb
         if (u_order_monitor.meetings_judged < FETCH_MEETINGS)
           tb_fail($sformatf("%0d fetch meetings judged", u_order_monitor.meetings_judged));
       end
+      "fetch_saturation": check_fetch_saturation();
       "shared_pipe_order": begin
         if (u_order_monitor.sfu_both < SHARED_MOVES || u_order_monitor.lsu_both < SHARED_MOVES)
           tb_fail($sformatf("shared dispatch moves judged against the other scheduler: SFU %0d, LSU %0d",
@@ -2104,7 +2235,7 @@ module tb
       $fatal(1, "reference model refused program %s", program_name);
     end
     load_knobs();
-    fetch_order_enable    = test_name == "fetch_meet";
+    fetch_order_enable    = test_name inside {"fetch_meet", "fetch_saturation"};
     dispatch_order_enable = test_name == "shared_pipe_order";
     status_enable         = test_name == "warp_state_reads";
 
