@@ -51,9 +51,10 @@ Component                    Role
 ``mws_tb_perf``              Issue and ALU counts over the measured window.
 ``mws_tb_meet_monitor``      Requests that meet in one cycle, their checks and
                              cover points (section 6).
-``mws_tb_order_monitor``     Fetch choices at meetings of the two schedulers
-                             and moves into the shared SFU and LSU dispatch
-                             registers (section 5.6).
+``mws_tb_order_monitor``     Fetch choices at meetings of the two schedulers,
+                             the order of parked fetch responses and moves
+                             into the shared SFU and LSU dispatch registers
+                             (section 5.6).
 ``mws_tb_status_monitor``    Every read of ``WARP_OCCUPIED``, ``WARP_BARRIER``
                              and ``WARP_HALTED`` against the events of the
                              ports and the trace (section 5.5).
@@ -67,14 +68,17 @@ and each request shows it. The check therefore keeps every arrangement of the
 two park slots that the ports allow, settles each response at the next request
 or issue of its warp, and fails when that request or issue fits none of them.
 The specification does not order a write against a head written in the same
-cycle, nor say which of two parked responses is written first or when the
-parked response of a stopped warp is discarded. Where these leave the arrival
-open, the check accepts the warp both restarted and not restarted. Beyond 32
-open arrangements it keeps only, per warp, the first cycle in which a response
-may have been written, until the response is settled. In the last run of the
-test list this happened only in ``fault_queue_full``, ``halt_parked_fetch``
-and ``random_faults`` (``make test``), where halted warps hold parked
-responses.
+cycle, nor say when the parked response of a stopped warp is discarded. Where
+these leave the arrival open, the check accepts the warp both restarted and
+not restarted. It also keeps both orders of two parked responses that can be
+written in one cycle, although the specification writes the one parked
+earlier first, because its arrangements hold the park slots as a set without
+the order in which they were filled. The order monitor judges that order
+(section 5.6). Beyond 32 open arrangements the check keeps only, per warp,
+the first cycle in which a response may have been written, until the response
+is settled. In the last run of the test list this happened only in
+``fault_queue_full``, ``halt_parked_fetch`` and ``random_faults``
+(``make test``), where halted warps hold parked responses.
 
 A test runs one program to completion. The flow resets the block for 8
 cycles, clears the counters from the first cycle after reset, lets the
@@ -293,6 +297,17 @@ Test                         Var.     Seeds  Covers
 ``fetch_meet``               B        2      Fetch choices of the two schedulers
                                              meeting after barrier releases
                                              (sections 3.5, 13).
+``fetch_saturation``         A, B     2      16 warps of independent IADD, every
+                                             port ready and fetch answered in the
+                                             next cycle, so that in variant B the
+                                             fetch port is busy in every cycle. Two
+                                             ALU transfers of a warp in its IADD
+                                             run are at most 63 cycles apart: 32 to
+                                             the fetch choice, 2 to the response,
+                                             2 parked, 1 to the head, 16 to the
+                                             selection and 10 of collector wait
+                                             (sections 3.5, 9.4). Section 5.9
+                                             below derives the bound.
 ``shared_pipe_order``        B        2      SFU and LSU instructions of both
                                              schedulers waiting for the shared
                                              dispatch registers (section 13).
@@ -312,9 +327,10 @@ and ``random_stress``) fail when the situation they build never arose, because
 the rule they aim at was then not checked. The counts behind that decision are
 printed as ``POOL`` lines. The six meeting tests from ``fault_pop_race`` to
 ``barrier_zero_launch`` fail in the same way, with their counts printed as
-``MEET`` lines, and so do ``fetch_meet``, ``shared_pipe_order`` and
-``warp_state_reads``, with ``ORDER`` and ``STATUS`` lines. The following table
-gives the situation each of the newer tests must reach at least once.
+``MEET`` lines, and so do ``fetch_meet``, ``fetch_saturation``,
+``shared_pipe_order`` and ``warp_state_reads``, with ``ORDER``, ``FETCH`` and
+``STATUS`` lines. The following table gives the situation each of the newer
+tests must reach at least once.
 
 ===========================  ====================================================
 Test                         Situation counted
@@ -365,6 +381,10 @@ Test                         Situation counted
                              wake candidate without a head, with an aged launch
                              candidate waiting.
 ``fetch_meet``               10 judged fetch meetings (section 5.6).
+``fetch_saturation``         A cycle in which both parked fetch responses can be
+                             written, and in variant B a request transfer in
+                             90 % of the cycles from the first IADD transfer to
+                             the first store (section 5.9).
 ``shared_pipe_order``        10 moves into each of the shared SFU and LSU
                              dispatch registers with a complete collector of the
                              other scheduler waiting (section 5.6).
@@ -523,18 +543,26 @@ fetch                                 checks it, and the monitor checks every ta
                                       responses of its warp (``cmp_guard``,
                                       ``divergent_fault``, ``park_full_drop``,
                                       random tests).
-Both schedulers issue a warp that     ``fetch_meet``, fetch order check (section
-fetch can choose                      5.6). Other tests of variant B reach it
-                                      unchecked.
+Both schedulers issue a warp that     ``fetch_meet``, ``fetch_saturation``, fetch
+fetch can choose                      order check (section 5.6). Other tests of
+                                      variant B reach it unchecked.
 Fetch response and the issue that     Every test (``c_response_parked_by_issue``).
 empties its warp's buffer             The monitor checks that the warp selects again
                                       no earlier than two cycles after the response.
                                       Without the meeting one cycle is seen.
-Parked response and a new response    ``park_full_drop``, not counted. The park slots
-                                      are not visible at the ports.
-Two parked responses that can both    Not reached as far as can be seen. The park
-be written                            slots are not visible, and ``c_rsp_dropped`` of
-                                      the fetch checker shows only that both filled.
+Parked response and a new response    ``fetch_saturation``, ``park_full_drop`` and
+                                      most other tests, counted in the ``ORDER``
+                                      lines from the park model of the order
+                                      monitor. In ``fetch_meet`` and
+                                      ``fetch_saturation`` a warp that issues before
+                                      the model has written its response fails
+                                      (section 5.6).
+Two parked responses that can both    ``fetch_saturation``
+be written                            (``c_parks_both_writable``), park order check
+                                      of the order monitor (section 5.6). The park
+                                      slots are not visible, so a wrong order shows
+                                      only when the warp parked later issues in the
+                                      cycle after the earlier one was due.
 Fetch response and a load error of    ``barrier_finish_meet``, ``fault_load_meet``,
 its warp                              ``random_faults``, counted by the monitor, which
                                       checks that the warp selects nothing after the
@@ -709,8 +737,10 @@ First cycle after reset             Launch, ``sfu_rsp_ready`` and
                                     ``lsu_rsp_ready`` are taken.
 Watchdogs                           ``max_cycles`` and ``idle_limit``.
 Warp status reads                   Section 5.5, in ``warp_state_reads``.
-Fetch and shared dispatch order     Section 5.6, in ``fetch_meet`` and
+Fetch and shared dispatch order     Section 5.6, in ``fetch_meet``,
+                                    ``fetch_saturation`` and
                                     ``shared_pipe_order``.
+ALU transfer gap                    Section 5.9, in ``fetch_saturation``.
 Completion order                    Section 5.7, in ``done_order``.
 ==================================  ===============================================
 
@@ -866,36 +896,62 @@ failed, so the bound is reached.
 
 The order monitor keeps a model of each warp's instruction buffer and of the
 two park slots from the launch PC, the fetch responses and the issue events.
-In every cycle it forms two sides. The issuing side holds each warp that
-issues, is live, shows no request outstanding, and whose issue empties its
-buffer or leaves an entry without control effect. The waiting side holds each
-live active warp without a request outstanding whose buffer is empty or, in
-variant B, holds one entry without control effect while a park slot is free.
-A warp that issues such a single entry is on both sides. When both sides are
+One response is written per cycle, into a buffer that is empty at the start
+of the cycle. A parked response goes ahead of a response of the same cycle,
+which then parks, and of two parked responses that can both be written the
+one parked earlier goes first. A response that has to park while both slots
+stay taken is dropped, and its warp waits again with the same PC. A warp that
+issues while the model holds its buffer empty fails, because the block then
+wrote a response earlier than this order allows. The park slots are not
+visible at the ports, so a wrong order shows only when the warp parked later
+issues in the cycle after the earlier one was due. A response passed over for
+longer is caught by the ALU transfer gap of ``fetch_saturation`` (section
+5.9).
+
+In every cycle the monitor forms two sides for the fetch choice. The issuing
+side holds each warp that issues, is live, shows no request outstanding, and
+whose issue empties its buffer or leaves an entry without control effect. The
+waiting side holds each live active warp without a request outstanding whose
+buffer is empty or, in variant B, holds one entry without control effect while
+a park slot is free. A warp that issues such a single entry is on both sides. When both sides are
 present the two take turns, starting with the issuing side after reset. On the
 turn of the issuing side, a warp of each scheduler (a fetch meeting) is
 decided by the bit, which starts with scheduler 0 and changes at every such
 decision. On the turn of the waiting side the bit keeps its value. The
 request of the next cycle must come from the warp or side that these rules
 give. Choices among waiting warps alone are not judged, because the rotating
-pointer is not modelled. A taken branch, a fault, a load error or a response
-with both park slots taken ends the judging, because the buffer model no
-longer holds.
+pointer is not modelled. A taken branch, a fault, a load error, an error
+response or an issue from a buffer the model holds empty ends the judging,
+because the buffer model no longer holds.
 
-The following table gives the figures of
-``make test ONLY='^fetch_meet$' VARIANT=b``.
+The following tables give the figures of
+``make test ONLY='^(fetch_meet|fetch_saturation)$'``. No run stopped judging
+early.
 
 =====================================  ============  ============
-Figure                                 Seed 1        Seed 2
+``fetch_meet``, variant B              Seed 1        Seed 2
 =====================================  ============  ============
 Fetch meetings                         77            87
 Decided by the bit                     75            87
 Meetings with a waiting warp           2             0
 Other turns judged                     201           179
+Both parked responses writable         0             0
+Responses dropped                      0             0
 =====================================  ============  ============
 
 In both meetings of seed 1 with a waiting warp, the waiting warp was one of
 the two meeting warps, which issued its single entry, and the pointer chose.
+
+=====================================  ==========  ==========  ==========  ==========
+``fetch_saturation``                   B, seed 1   B, seed 2   A, seed 1   A, seed 2
+=====================================  ==========  ==========  ==========  ==========
+Fetch meetings                         8,120       8,762       0           0
+Decided by the bit                     5,590       5,612       0           0
+Meetings with a waiting warp           7,035       8,390       0           0
+Other turns judged                     6,486       6,527       14,712      15,159
+Both parked responses writable         4,509       1,128       59          53
+Responses dropped                      30          0           2,581       3,033
+=====================================  ==========  ==========  ==========  ==========
 
 For the shared SFU and LSU dispatch registers the monitor keeps each warp's
 selected instructions in program order until they show at their pipe port.
@@ -952,6 +1008,76 @@ The checker also keeps the longest wait from the first cycle with ``warp_candida
 promotion, not restarted by a write. It is printed in every ``PERF`` line as
 ``candidate_wait``, and ``long_collectors`` gives the largest count of the
 collector check per scheduler.
+
+5.9 ALU Transfer Gap
+--------------------
+
+``fetch_saturation`` launches one workgroup of 16 warps. Each runs 16 MOVI
+into ``r0`` to ``r15``, then 1,500 IADD that write ``r16`` to ``r31`` and
+read only ``r0`` to ``r15``, one ST and EXIT. Every port is ready in every
+cycle and each fetch response arrives in the cycle after its request. In
+variant B the two schedulers then take one pair a cycle between them, which
+is all the fetch port delivers, so responses often park behind each other.
+
+The testbench takes the ALU transfers of each warp from the request ports and
+keeps the largest gap between two of them from the warp's first IADD transfer
+on. Each largest gap is printed in a ``FETCH`` line, and a gap above 63
+cycles fails. The bound follows from the Interface Specification for this
+traffic, as the following table shows.
+
+=========================================  ======  ========================
+Step                                       Cycles  Interface Specification
+=========================================  ======  ========================
+Choice for the port after the selection    32      Section 3.5
+Request after the choice                   1       Section 3.5
+Response after the request                 1       Set by the test
+Wait behind an older parked response       2       Section 3.5
+Head valid after the write                 1       Section 3.5
+Selection of the dependency-ready warp     16      Section 9.4
+Bank reads and dispatch order              10      Section 13
+Total                                      63
+=========================================  ======  ========================
+
+A warp whose buffer empties at its selection waits for the port among at most
+16 live warps. The pointer passes at most 15 others before it, and the
+waiting warps get at least every second choice while an issuing warp is
+present, so the 16th choice of the pointer falls no later than 32 cycles after
+the selection. A response that arrives while a parked one is written parks
+and is written in the first or second cycle in which it can be written. The
+16-cycle bound requires collectors that are not saturated. A window of
+saturated collectors is not excluded, so a gap over the bound in one still
+fails and has to be examined. The two sources of each IADD lie in different
+banks, so between selection and transfer an IADD waits for at most 7 older
+collectors on each bank and for 3 older ALU collectors of its scheduler, and
+two IADD of one warp differ by at most 10 cycles in that time. The bound is
+derived for variant B and also applies in variant A, where fewer collectors
+and active warps make it looser.
+
+The test also counts, from the first IADD transfer to the first store, the
+cycles with a request transfer and the cycles with a response. In variant B
+requests must transfer in 90 % of these cycles. The warp that issues without
+a break is fetched again on every turn of the issuing side, so it runs ahead
+and stores first, after about a quarter of the run. Every port is ready and
+the fetch latency fixed, so a seed changes nothing by itself. Seed 1 launches
+the warps back to back, and later seeds space the launches 0 to 3 cycles
+apart at random.
+
+The following table gives the figures of
+``make test ONLY='^fetch_saturation$'``.
+
+=====================================  ==========  ==========  ==========  ==========
+Figure                                 B, seed 1   B, seed 2   A, seed 1   A, seed 2
+=====================================  ==========  ==========  ==========  ==========
+Largest gap (cycles)                   36          33          14          14
+Counted cycles                         3,020       3,021       9,007       10,091
+Request transfers                      100.0 %     100.0 %     62.4 %      65.7 %
+Responses                              100.0 %     100.0 %     62.4 %      65.7 %
+=====================================  ==========  ==========  ==========  ==========
+
+With the park order of release 1.1, which wrote the lower ready slot first
+and filled the lower free slot, variant B failed on both seeds with largest
+gaps of 358 and 1,117 cycles, and the order monitor saw a warp issue before
+its response could have been written.
 
 6. Cover Points
 ===============
@@ -1069,6 +1195,8 @@ Cover property                   Event
 ===============================  =================================================
 ``c_fetch_meeting_judged``       A fetch meeting of the two schedulers judged
                                  (variant B).
+``c_parks_both_writable``        Both parked fetch responses can be written in
+                                 one cycle, with fetch judging on.
 ``c_sfu_move_judged``            A move into the shared SFU dispatch register with
                                  a complete collector of the other scheduler
                                  waiting (variant B).
