@@ -310,7 +310,7 @@ module mws_tb_order_monitor
         hit_parks_both <= fetch_enable;
       end
       if (writable.size() > 0) begin
-        warp = park_order[writable[0]];
+        warp = WARP_W'(park_order[writable[0]]);
         park_order.delete(writable[0]);
         parked[warp]      = 1'b0;
         outstanding[warp] = 1'b0;
