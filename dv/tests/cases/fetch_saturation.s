@@ -15,6 +15,10 @@
 ; behind each other. The testbench bounds the gap between two ALU transfers
 ; of each warp. Every warp stores the same value to the same word, so the
 ; order of the stores does not matter.
+; The IADD list is generated, not typed: line i (0 to 1,499) is
+; iadd r(16 + i mod 16), r(i mod 16), r((i + 5) mod 16), written out by a
+; loop over i because the assembler has no repeat directive and a loop branch
+; would change the fetch pattern.
 start:  movi r0, 0xb0000
         movi r1, 2
         movi r2, 3
