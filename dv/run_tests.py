@@ -10,7 +10,7 @@ import os
 import re
 import sys
 
-from testbench import is_known, passed, read_known, read_list, simulate, templates
+from testbench import outcome, read_known, read_list, simulate, templates
 
 
 def main():
@@ -49,18 +49,18 @@ def main():
         test, variant, seed, _ = entry
         log = os.path.join(args.build, f"{test.replace(':', '_')}_{variant}_{seed}.log")
         code, elapsed, text = simulate(entry, commands, log, args.timeout)
-        return entry, passed(entry, code, text), code, elapsed, log, re.findall(
+        return entry, outcome(entry, code, text, known), code, elapsed, log, re.findall(
             r"^PERF .*$", text, re.M)
 
     counts = {"PASS": 0, "KNOWN": 0, "FAIL": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for future in concurrent.futures.as_completed([pool.submit(run_one, e)
                                                        for e in entries]):
-            (test, variant, seed, _), ok, code, elapsed, log, perf = future.result()
-            status = "PASS" if ok else "KNOWN" if is_known(known, test, variant, seed) else "FAIL"
+            (test, variant, seed, _), status, code, elapsed, log, perf = future.result()
             counts[status] += 1
             print(f"{status:5} {test} variant {variant} seed {seed} ({elapsed:.1f} s, exit "
-                  f"{'timeout' if code is None else code}) {log if not ok else ''}".rstrip())
+                  f"{'timeout' if code is None else code}) "
+                  f"{log if status != 'PASS' else ''}".rstrip())
             for line in perf:
                 print(f"      {line}")
             sys.stdout.flush()

@@ -56,14 +56,17 @@ def read_list(path, prefix="", block=None):
 
 
 def read_known(path):
+    """(test, variant, seed) of each run on the known-issues list."""
+    known = set()
     if not os.path.exists(path):
-        return set()
-    return {tuple(fields[:3])
-            for _, fields in read_rows(path, 4, "test variant seed reason", 3)}
-
-
-def is_known(known, test, variant, seed):
-    return (test, variant, seed) in known or (test, variant, "*") in known
+        return known
+    for number, (test, variant, seeds, _) in read_rows(
+            path, 4, "test variant seeds reason", 3):
+        for seed in seeds.split(","):
+            if not seed.isdigit():
+                sys.exit(f"{path}:{number}: bad seed '{seed}'")
+            known.add((test, variant, seed))
+    return known
 
 
 # -----------------------------------------------------------------------------
@@ -196,3 +199,21 @@ def passed(entry, code, text):
         summary = unit_summary(text)
         return summary is not None and summary[0] > 0 and summary[1] == 0
     return "PASS" in top_results(entry[0], entry[2], text)
+
+
+# The testbench gives this result only when every other check count is zero,
+# and a bound assertion that fired still makes the exit status non-zero.
+def scenario_only(entry, code, text):
+    """True when a top-level run failed its own scenario check and nothing else."""
+    test, _, seed, _ = entry
+    line = rf"^TEST {re.escape(test)} seed {seed}: FAIL \(scenario check only\b"
+    return code == 0 and re.search(line, text, re.M) is not None
+
+
+def outcome(entry, code, text, known):
+    """PASS, KNOWN (a listed run that failed its scenario check alone) or FAIL."""
+    if passed(entry, code, text):
+        return "PASS"
+    if tuple(entry[:3]) in known and scenario_only(entry, code, text):
+        return "KNOWN"
+    return "FAIL"

@@ -16,7 +16,7 @@ import sys
 sys.dont_write_bytecode = True
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
-from testbench import VARIANT_INDEX, is_known, read_known, read_list, run, top_results  # noqa
+from testbench import VARIANT_INDEX, outcome, read_known, read_list, run  # noqa
 
 # Lint findings are left to the lint target, so warnings do not stop the build.
 # The unique initial values only take effect with +verilator+rand+reset+2 at run
@@ -61,7 +61,7 @@ def build(variant, folder, jobs, model):
     return variant, code == 0 and os.access(binary, os.X_OK), binary, log, elapsed
 
 
-def simulate(entry, binary, folder, timeout):
+def simulate(entry, binary, folder, timeout, known):
     test, variant, seed, flags = entry
     stem = os.path.join(folder, f"{test}_{variant}_{seed}")
     if os.path.exists(stem + ".dat"):
@@ -72,11 +72,11 @@ def simulate(entry, binary, folder, timeout):
     if "random_state" in flags:
         command += ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     code, elapsed, text = run(command, stem + ".log", timeout, cwd=ROOT)
-    passed = code == 0 and "PASS" in top_results(test, seed, text)
+    status = outcome(entry, code, text, known)
     found = re.findall(r"^.*(?:%Error|%Fatal|\bFAIL\b|ERROR:|Assertion failed).*$", text, re.M)
-    message = "" if passed else found[0].strip() if found else \
+    message = "" if status == "PASS" else found[0].strip() if found else \
         f"exit {'timeout' if code is None else code}, no PASS line"
-    return entry, passed, elapsed, stem, message
+    return entry, status, elapsed, stem, message
 
 
 # The LSU runs take the first seed of each test, as the full list would add
@@ -144,11 +144,10 @@ def main():
             if not ok:
                 failed_builds.append(variant)
             pending += [runners.submit(simulate, e, binary, os.path.join(folder, "runs"),
-                                       args.timeout) for e in entries if ok and e[1] == variant]
+                                       args.timeout, known)
+                        for e in entries if ok and e[1] == variant]
         for future in concurrent.futures.as_completed(pending):
-            (test, variant, seed, flags), passed, elapsed, stem, message = future.result()
-            status = "PASS" if passed else "KNOWN" if is_known(known, test, variant, seed) \
-                else "FAIL"
+            (test, variant, seed, flags), status, elapsed, stem, message = future.result()
             results.append(((test, variant, seed), status, stem))
             if status != "PASS":
                 print(f"{status:5} {test} variant {variant} seed {seed} ({elapsed:.1f} s) "
