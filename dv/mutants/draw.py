@@ -364,6 +364,12 @@ def shuffle(seed, folder, label, items):
     return order
 
 
+# Rows and lines are compared with runs of spaces taken as one, so that a line
+# realigned by the formatter still matches its row.
+def collapsed(text):
+    return " ".join(text.split())
+
+
 def read_table(path):
     with open(path, encoding="utf-8") as handle:
         lines = [line.rstrip("\n") for line in handle if not line.startswith("#")]
@@ -411,9 +417,9 @@ def main():
         sys.exit(f"{args.table} exists: a later draw must use --append" if not args.append else
                  f"{args.table} does not exist: the first draw is made without --append")
     existing = read_table(args.table) if args.append else []
-    taken = {(row["file"], row[key]) for row in existing for key in ("old", "line")}
+    taken = {(row["file"], collapsed(row[key])) for row in existing for key in ("old", "line")}
     pool = [item for item in candidates(block, units)
-            if not {(item["file"], item["old"]), (item["file"], item["line"])} & taken]
+            if not {(item["file"], collapsed(item["old"])), (item["file"], item["line"])} & taken]
     plan, rows, draw = quotas(pool, args.count), [], len({row["id"] for row in existing})
 
     # Lines, then operator and mutated text, each in the order shuf gives

@@ -14,7 +14,7 @@ import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path[:0] = [HERE, os.path.dirname(HERE)]
-from draw import BLOCKS, COLUMNS, read_table  # noqa: E402
+from draw import BLOCKS, COLUMNS, collapsed, read_table  # noqa: E402
 from testbench import read_list, read_rows, simulate, templates, top_results  # noqa: E402
 from testbench import unit_bench, unit_summary, VARIANT_INDEX  # noqa: E402
 
@@ -99,7 +99,7 @@ def find_line(lines, row):
     is never looked for elsewhere, because a line with the same text may be
     another statement."""
     index = int(row["line"]) - 1
-    if 0 <= index < len(lines) and lines[index].strip() == row["old"]:
+    if 0 <= index < len(lines) and collapsed(lines[index]) == collapsed(row["old"]):
         return index
     return None
 
@@ -114,7 +114,7 @@ def placement(root, row):
         lines = handle.read().split("\n")
     if find_line(lines, row) is not None:
         return None
-    moved = [i + 1 for i, line in enumerate(lines) if line.strip() == row["old"]]
+    moved = [i + 1 for i, line in enumerate(lines) if collapsed(line) == collapsed(row["old"])]
     if moved:
         print(f"{row['id']}: text not on line {row['line']} of {row['file']}, "
               f"found on line {', '.join(map(str, moved))}")
