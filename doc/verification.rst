@@ -382,6 +382,16 @@ the request ports. An instruction is in a collector from its issue event until
 its warp and PC show on the request port of its pipe, which holds the
 dispatch register.
 
+A run whose only errors come from the end-of-test scenario check, which holds
+the situation counts above, ends with the result line
+``FAIL (scenario check only, N errors)`` and exit status 0. Every other failed
+run ends with ``FAIL (N errors)`` and a non-zero exit, and a bound assertion
+that fires makes the exit non-zero in either case. A run on the known-issues
+list (``dv/known_issues.txt``) is reported as ``KNOWN``, and leaves
+``make test`` and ``make coverage`` passing, only when it gives the first
+result with exit status 0. Any other failure of a listed run fails the
+target.
+
 The following table lists the random and flow tests.
 
 ===================  =======  =====  ==============================================
@@ -1152,8 +1162,8 @@ In the same run ``make coverage`` reached 1450 of 1450 lines and 494 of 494
 branches of the core's RTL, both variants merged, with the exclusions of
 ``dv/coverage/exclusions.txt``, and hit every cover point of section 6 (the
 coverage runs of ``elided_two_writes`` failed as listed). ``make formal``
-passed all 20 tasks of both blocks, and ``make mutants`` killed 23 of the 30
-rows of the core, with the 7 survivors answered as section 8.1 gives.
+passed all 20 tasks of both blocks, and ``make mutants`` killed every row of
+the core but the 7 survivors answered as section 8.1 gives.
 
 The test, coverage and mutant scripts were rewritten after these results were
 taken, to share one unit testbench finder and to take the line and cover point
@@ -1176,30 +1186,32 @@ their draws.
 8.1 Mutants
 -----------
 
-The mutant table holds 30 one-line faults, 15 in control logic and 15 in
+The mutant table holds 32 one-line faults, 16 in control logic and 16 in
 data, drawn with shuf from the committed seed by ``make mutants-draw``. Each
 row is applied to a scratch copy of the RTL and run against the test it names
-by ``make mutants``, which runs four rows at a time and took 4 min 51 s for
-the whole table. Rows m011 (fetch request address) and m024 (register file
-write mask) left the table because the registered fetch request and bank
-write ports removed their lines, and m034 and m035 were then drawn in append
-mode. Rows m016, m021 and m022 had left earlier for the same reason.
+by ``make mutants``, which runs four rows at a time by default. The whole
+table took 6 min 50 s at two rows at a time (``MUTANTS_JOBS=2``). Rows m011
+(fetch request address), m021 (wake pick of the pool scheduler) and m024
+(register file write mask) left the table because their lines are gone, and
+m034 and m035 were drawn in append mode after them.
 
 A row is applied only at its recorded line, and only when that line holds the
-row's old text. When the text stands on other lines instead, ``make mutants``
-gives the row the status ``line-moved``, prints those lines and fails, so that
-a row never lands on another statement with the same text; when the text is
-gone, the row leaves the table (``line-gone``). An earlier runner took the
-copy of the text nearest the recorded line. After the scheduling changes of
-review cases S18, S24 and S25 it applied row m033 (the self-pair of the
-candidate order in the pool scheduler) to the foreign-pair line with the same
-text, which no scheduler reads, and the row survived. The line fields of
-m001, m002, m003, m012, m013, m014, m023, m028, m029, m030 and m033 were set
-to the lines on which their text now stands, each the only line of its file
-with that text. The line field is the only field of the table changed after
-its draw.
+row's old text. Runs of spaces compare as one space, so a line that the
+formatter realigned still holds its row. When the text stands on other lines
+instead, ``make mutants`` gives the row the status ``line-moved``, prints
+those lines and fails, so that a row never lands on another statement with
+the same text; when the text is gone, the row leaves the table
+(``line-gone``). An earlier runner took the copy of the text nearest the
+recorded line. After the scheduling changes of review cases S18, S24 and S25
+it applied row m033 (the self-pair of the candidate order in the pool
+scheduler) to the foreign-pair line with the same text, which no scheduler
+reads, and the row survived. The line fields of m001, m002, m003, m012,
+m013, m014, m016, m022, m023, m028, m029, m030 and m033 were set to the lines
+on which their text now stands, each the only line of its file with that
+text. Apart from the line field, only the spacing of the old and new text of
+m016 and m022 differs from the draw, to follow their realigned lines.
 
-Of the 30 rows, 23 are killed by their tests, five survivors are proved
+Of the 32 rows, 25 are killed by their tests, five survivors are proved
 equivalent with eqy by ``make mutants-prove`` and two are waived. The
 following table lists the survivors and how each is answered.
 

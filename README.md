@@ -211,7 +211,7 @@ gives those of the tests, coverage and mutants.
 | Netlist simulation (`make gls`)     | `smoke` seeds 1 and 2 pass in both variants, with all 11 control outputs known at the end of reset       |
 | Coverage (`make coverage`)          | 100 % of lines (1450 of 1450) and branches (494 of 494), both variants merged, with the exclusions whose reasons are in `dv/coverage/exclusions.txt`, and every cover point of the Verification Plan |
 | Formal (`make formal`)              | Every proof passes with its covers: the collectors by PDR (and a bounded check to depth 24), the write arbiter at 8 entries by PDR, and the load tag table (32 tags), the result buffers (both variants' sizes) and the fault queue (8 records) by k-induction |
-| Mutants (`make mutants`)            | Of 30 rows (15 in control logic, 15 in data), 23 killed, five proved equivalent (`make mutants-prove`) and two waived with their reasons in `dv/mutants/waivers.txt` |
+| Mutants (`make mutants`)            | Of 32 rows (16 in control logic, 16 in data), 25 killed, five proved equivalent (`make mutants-prove`) and two waived with their reasons in `dv/mutants/waivers.txt` |
 
 ## Not run
 
@@ -229,7 +229,7 @@ The following were not run or made:
 
 The failing tests stay in the suite and are listed in `dv/known_issues.txt`.
 
-- `elided_two_writes` (both variants, seeds 1 and 4) fails its own situation check and no check of the design: with the overdue candidate promoted first, a wake judged from a restarting write while an aged candidate waits needs two slots freed in one cycle, and its program no longer reaches that. Two rewritten programs did not reach it either.
+- `elided_two_writes` (both variants, seeds 1 and 4) fails its own situation check and no check of the design. With the overdue candidate promoted first, a wake judged from a restarting write while an aged candidate waits needs two slots freed in one cycle, and its program no longer reaches that. Two rewritten programs did not reach it either. The list excuses these four runs only while the situation check is their sole failure, so a failure of any design check in them fails `make test` and CI.
 - Review case S30: the 4-cycle wake bound does not count a slot that the overdue candidate takes as free for the woken warp (Malvasia-WS Interface Specification, section 9.4), so a woken warp can wait longer than 4 cycles while single slots free and aged candidates wait. This is narrower than the requirement's wording, and it is what bounds the wait of aged candidates.
 - Review case S28: a warp without an instruction buffer head is restarted as a wake candidate by each of its load or SFU writes, because the pool cannot tell which result its head reads. Its 4-cycle wake bound therefore runs from its last write before the head arrives (section 9.4), not from the write its head reads, and a wake candidate that entered between the two writes can take a freed slot first (`release_restart_order`, variant A, seed 2).
 - The 16-cycle issue bound holds in `cap_alu_share`, `cap_load_share`, `bank_bound_alu` and `quota_cap` only through the rules of section 9.4 that count as saturated a cycle without a free collector, and a cycle in which a place is missing under the cap of 3 collectors while the other of the SFU and LSU stalls. In `cap_load_share` (variant A) seven load warps share the one LSU place that the cap leaves and wait up to 17 cycles.
