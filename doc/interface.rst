@@ -248,17 +248,19 @@ these choices in turn. When the pointer chooses, the bit keeps its value. The
 other warp can be chosen in a later cycle.
 
 A response whose warp holds an entry at the start of the cycle waits in one of
-two park slots. A parked response is written into the buffer in a cycle in
-which the buffer of its warp is empty at the start of the cycle. Only one
-response is written per cycle. A parked response goes ahead of a response
-arriving in the same cycle, which then waits in a park slot itself. When both
-parked responses can be written, the one parked earlier is written first, so a
-parked response is written in the first or the second cycle in which it can be
-written, unless its warp stops being live first and the response is discarded.
-A response is discarded when its warp is no longer live, or when it has to
-wait and both park slots stay taken. The PC then stays, so the same pair is
-requested again later. A warp's request remains outstanding, and the warp is
-not requested again, until its response is written or discarded.
+two park slots. A parked response can be written into the buffer in a cycle in
+which its warp is live and the buffer of that warp is empty at the start of
+the cycle, and it is then written unless the other parked response goes first.
+Only one response is written per cycle. A parked response goes ahead of a
+response arriving in the same cycle, which then waits in a park slot itself.
+When both parked responses can be written, the one parked earlier is written
+first, so a parked response is written in the first or the second cycle in
+which it can be written, unless its warp stops being live first and the
+response is discarded. A response is discarded when its warp is no longer
+live, or when it has to wait and both park slots stay taken. The PC then
+stays, so the same pair is requested again later. A warp's request remains
+outstanding, and the warp is not requested again, until its response is
+written or discarded.
 
 3.6 ALU
 -------
@@ -991,7 +993,7 @@ bound for a collector, all of these also hold:
 * None of these resources is reserved for another warp (section 9.3).
 
 Otherwise the warp lacks each resource that is missing or reserved for
-another warp.
+another warp. No warp is ready in every respect while ``CTRL.ISSUE_EN`` is 0.
 
 In variant A the lowest free load tag is offered to the scheduler whenever one
 is free. In variant B the load tags are shared. In each cycle the favoured
@@ -1047,11 +1049,11 @@ make a claim. The reservation holds from the cycle after the claim and is kept
 in every cycle in which no tag is offered to its warp, whatever else that warp
 lacks. It ends after the first cycle in which its warp is selected, is offered
 a tag and not selected, leaves the active pool or stops being the top warp of
-its scheduler. Its warp is offered every free tag, because its scheduler is
-favoured, so the reservation keeps a free tag from other warps in at most one
-cycle. When the reservation ends or is free, the next claimant takes it, and
-when both schedulers claim in one cycle the favoured scheduler's warp takes
-it.
+its scheduler. Its warp is offered a tag whenever one is free, because its
+scheduler is favoured, so the reservation keeps a free tag from the other
+warps of its scheduler in at most one cycle. When the reservation ends or is
+free, the next claimant takes it, and when both schedulers claim in one cycle
+the favoured scheduler's warp takes it.
 
 9.4 Bounds
 ----------
