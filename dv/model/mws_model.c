@@ -475,7 +475,7 @@ static const char *const knob_names[] = {
     "target_ipc_pct",      "target_alu_busy_pct", "max_bank_stall_pct",
     "target_min_warps",    "lsu_stall_start",     "lsu_stall_cycles",
     "fault_pop_gap",       "lsu_stretch_max",     "lsu_run_max",
-    "sfu_hold_loads",      "launch_hold",
+    "sfu_hold_loads",      "launch_hold",         "sfu_latency",
 };
 
 #define NUM_KNOB_NAMES (int)(sizeof knob_names / sizeof knob_names[0])

@@ -14,6 +14,7 @@ module mws_tb_sfu
     input logic rst_n,
     input int   seed,
     input int   ready_pct,
+    input int   latency,
     input logic hold,
 
     input  logic                 sfu_req_valid,
@@ -71,7 +72,7 @@ module mws_tb_sfu
       // Accept, then ready stays low for the rest of the interval
       if (sfu_req_valid && sfu_req_ready) begin
         results.push_back('{tag: sfu_req_tag, data: compute(),
-                          due: cycle + longint'(SFU_LATENCY) - 1});
+                          due: cycle + longint'(latency) - 1});
         busy_left = SFU_INTERVAL - 2;
         sfu_req_ready <= 1'b0;
       end else if (busy_left > 0) begin

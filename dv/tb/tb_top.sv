@@ -225,6 +225,7 @@ module tb
   int          lsu_stretch_max;
   int          lsu_run_max;
   int          sfu_hold_loads;
+  int          sfu_latency;
   int          launch_hold;
   int          reset_cycle;
   int          target_ipc_pct;
@@ -375,6 +376,7 @@ module tb
       .rst_n        (rst_n),
       .seed         (seed),
       .ready_pct    (sfu_ready_pct),
+      .latency      (sfu_latency),
       .hold         (sfu_held),
       .sfu_req_valid(sfu_req_valid),
       .sfu_req_ready(sfu_req_ready),
@@ -946,6 +948,7 @@ module tb
     lsu_stretch_max     = knob("lsu_stretch_max", 0);
     lsu_run_max         = knob("lsu_run_max", 0);
     sfu_hold_loads      = knob("sfu_hold_loads", 0);
+    sfu_latency         = knob("sfu_latency", SFU_LATENCY);
     launch_hold         = knob("launch_hold", 0);
     reset_cycle         = knob("reset_cycle", 0);
     target_ipc_pct      = knob("target_ipc_pct", 0);
@@ -966,6 +969,7 @@ module tb
     if (ic_latency_max < ic_latency_min) ic_latency_max = ic_latency_min;
     if (lsu_latency_min < 1) lsu_latency_min = 1;
     if (lsu_latency_max < lsu_latency_min) lsu_latency_max = lsu_latency_min;
+    if (sfu_latency < 1) sfu_latency = 1;
     idle_limit = knob("idle_limit", 20_000);
     if (idle_limit < 8 * lsu_latency_max) idle_limit = 8 * lsu_latency_max;
 
@@ -976,7 +980,8 @@ module tb
              lsu_latency_min, lsu_latency_max, max_cycles, idle_limit, apb_test);
     $display("KNOBS lsu_stall=%0d+%0d stretches=%0d/%0d fault_pop=%0d+%0d", lsu_stall_start,
              lsu_stall_cycles, lsu_stretch_max, lsu_run_max, fault_pop_start, fault_pop_gap);
-    $display("KNOBS sfu_hold_loads=%0d launch_hold=%0d", sfu_hold_loads, launch_hold);
+    $display("KNOBS sfu_hold_loads=%0d launch_hold=%0d sfu_latency=%0d", sfu_hold_loads, launch_hold,
+             sfu_latency);
   endtask
 
   // ---------------------------------------------------------------------------
