@@ -187,6 +187,7 @@ module mws_tb_pool_check
   int unsigned candidate_age   [NUM_WARPS];
   int unsigned dep_wait        [NUM_WARPS];
   int unsigned pipe_wait       [NUM_WARPS];
+  int unsigned place_wait      [NUM_WARPS];
   bit          dep_blocked     [NUM_WARPS];
   bit          last_was_compare[NUM_WARPS];
   bit [2:0]    last_compare_reg[NUM_WARPS];
@@ -322,6 +323,11 @@ module mws_tb_pool_check
   int unsigned longest_collector_exempt;
   int unsigned collector_full_windows;
   int unsigned cap_refusals;
+  int unsigned sfu_place_windows;
+  int unsigned lsu_place_windows;
+  int unsigned longest_place_exempt;
+  int unsigned lsu_heads_full;
+  int unsigned lsu_heads_places;
   int unsigned reserved_tag_takes;
   int unsigned full_takes[NUM_WARPS];
   int unsigned most_full_takes;
@@ -547,6 +553,11 @@ module mws_tb_pool_check
     longest_collector_exempt = 0;
     collector_full_windows   = 0;
     cap_refusals             = 0;
+    sfu_place_windows        = 0;
+    lsu_place_windows        = 0;
+    longest_place_exempt     = 0;
+    lsu_heads_full           = 0;
+    lsu_heads_places         = 0;
     reserved_tag_takes       = 0;
     most_full_takes          = 0;
     full_load_waits          = 0;
@@ -696,31 +707,41 @@ module mws_tb_pool_check
     return NUM_SCHED == 1 || tags_free >= 2 || s == favoured_scheduler();
   endfunction
 
-  // A load is also saturated when no tag is offered to its scheduler. Free
-  // tags held by the reservation, a missing collector or a missing place are
-  // not saturation, with one exception. While 3 collectors take SFU or LSU
-  // places, a head that needs a place of one of the two pipes, itself or as
-  // a follower, counts as saturated when the other pipe's port is stalled.
-  function automatic bit pipe_saturated(int unsigned w, decoded_t d);
+  // The head's own port is stalled. A load is also saturated when no tag is
+  // offered to its scheduler, and free tags held by the reservation do not
+  // count.
+  function automatic bit port_saturated(int unsigned w, decoded_t d);
     int unsigned s;
-    pipe_t       behind;
-    bit          sfu_stalled;
     bit          lsu_stalled;
-    bit          needs_sfu;
-    bit          needs_lsu;
     s           = scheduler_of(w);
-    behind      = follows(w);
-    sfu_stalled = sfu_req_valid && !sfu_req_ready;
     lsu_stalled = lsu_req_valid && !lsu_req_ready;
-    needs_sfu   = d.sfu || behind == PIPE_SFU;
-    needs_lsu   = d.load || d.store || behind == PIPE_LSU;
     if (!d.legal || d.control) return 1'b0;
-    if (long_places(s) >= LONG_PLACES && (needs_sfu && lsu_stalled || needs_lsu && sfu_stalled))
-      return 1'b1;
-    if (d.sfu) return sfu_stalled;
+    if (d.sfu) return sfu_req_valid && !sfu_req_ready;
     if (d.store) return lsu_stalled;
     if (d.load) return lsu_stalled || !tag_offered(s);
     return alu_req_valid[s] && !alu_req_ready[s];
+  endfunction
+
+  // An SFU or LSU place, for the instruction itself or as a follower
+  function automatic bit needs_place(int unsigned w, decoded_t d, pipe_t pipe);
+    pipe_t behind;
+    if (!d.legal || d.control) return 1'b0;
+    behind = follows(w);
+    if (pipe == PIPE_SFU) return d.sfu || behind == PIPE_SFU;
+    return d.load || d.store || behind == PIPE_LSU;
+  endfunction
+
+  // No place of a pipe that the head needs is left by the place limits. A
+  // free place reserved for another warp does not count.
+  function automatic bit places_saturated(int unsigned w, decoded_t d);
+    int unsigned s;
+    s = scheduler_of(w);
+    return needs_place(w, d, PIPE_SFU) && !place_available(s, PIPE_SFU) ||
+        needs_place(w, d, PIPE_LSU) && !place_available(s, PIPE_LSU);
+  endfunction
+
+  function automatic bit pipe_saturated(int unsigned w, decoded_t d);
+    return port_saturated(w, d) || places_saturated(w, d);
   endfunction
 
   function automatic int unsigned collectors_held(int unsigned s);
@@ -1305,20 +1326,25 @@ module mws_tb_pool_check
       // -----------------------------------------------------------------------
       // Dependency-ready bound
       // -----------------------------------------------------------------------
-      // The same window without the collector clause is kept beside it, so
-      // the waits that only full collectors exempt are counted.
+      // The same window without the collector clause, and one without the
+      // place clause, are kept beside it, so the waits that only full
+      // collectors or only full places exempt are counted.
       for (int w = 0; w < NUM_WARPS; w++) begin
         decoded_t head;
+        bit       over;
         if (!trace.warp_active[w] || !trace.warp_dep_ready[w] || !issue_enable) begin
           dep_wait[w]    = 0;
           pipe_wait[w]   = 0;
+          place_wait[w]  = 0;
           dep_blocked[w] = 1'b0;
           continue;
         end
         head = decode_at(head_pc[w]);
-        if (!issued_now[w] && (head.sfu || head.load || head.store) &&
-            places(scheduler_of(w), head.sfu ? PIPE_SFU : PIPE_LSU) < PIPE_PLACES &&
-            long_places(scheduler_of(w)) >= LONG_PLACES) begin
+        over = 1'b0;
+        if (!issued_now[w] && long_places(scheduler_of(w)) >= LONG_PLACES &&
+            (needs_place(w, head, PIPE_SFU) && places(scheduler_of(w), PIPE_SFU) < PIPE_PLACES ||
+             needs_place(w, head, PIPE_LSU) && places(scheduler_of(w), PIPE_LSU) < PIPE_PLACES))
+        begin
           cap_refusals++;
           cover_cap_refused = 1'b1;
         end
@@ -1358,7 +1384,42 @@ module mws_tb_pool_check
             fail($sformatf("warp %0d dependency-ready for %0d cycles without selection at pc 0x%06h",
                            w, dep_wait[w], head_pc[w]));
             dep_wait[w] = 0;
+            over        = 1'b1;
           end
+        end
+
+        // Waits over the bound that the place clause alone exempts
+        if (issued_now[w] || port_saturated(w, head) ||
+            head.legal && !head.control && collectors_saturated(w)) begin
+          place_wait[w] = 0;
+        end else begin
+          place_wait[w]++;
+          if (place_wait[w] > DEP_READY_BOUND && !over) begin
+            if (place_wait[w] == DEP_READY_BOUND + 1) begin
+              if (needs_place(w, head, PIPE_SFU)) sfu_place_windows++;
+              if (needs_place(w, head, PIPE_LSU)) lsu_place_windows++;
+            end
+            if (place_wait[w] > longest_place_exempt) longest_place_exempt = place_wait[w];
+          end
+        end
+      end
+
+      // Every active warp of a full pool at a load or store
+      for (int s = 0; s < NUM_SCHED; s++) begin
+        int unsigned active;
+        bit          all_lsu;
+        active  = 0;
+        all_lsu = 1'b1;
+        for (int w = 0; w < NUM_WARPS; w++) begin
+          decoded_t head;
+          if (scheduler_of(w) != s || !trace.warp_active[w]) continue;
+          active++;
+          head = decode_at(head_pc[w]);
+          if (!(head.load || head.store)) all_lsu = 1'b0;
+        end
+        if (active == ACTIVE_SLOTS && all_lsu) begin
+          lsu_heads_full++;
+          if (places(s, PIPE_LSU) >= PIPE_PLACES) lsu_heads_places++;
         end
       end
 
@@ -2020,6 +2081,10 @@ module mws_tb_pool_check
              collector_exempt_windows, longest_collector_exempt);
     $display("POOL windows ended by full collectors %0d, places refused by the cap %0d",
              collector_full_windows, cap_refusals);
+    $display("POOL waits over the bound exempted by full places alone: SFU %0d, LSU %0d, longest %0d cycles",
+             sfu_place_windows, lsu_place_windows, longest_place_exempt);
+    $display("POOL cycles with every active warp of a full pool at a load or store %0d, %0d of them with both LSU places taken",
+             lsu_heads_full, lsu_heads_places);
     $display("POOL tags taken past the reservation %0d, most taken by the other scheduler in one starving wait %0d",
              reserved_tag_takes, longest_tag_loss);
     $display("POOL barrier releases %0d, judged wakes beside a release %0d", barrier_releases,
