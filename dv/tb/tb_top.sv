@@ -1943,6 +1943,16 @@ module tb
                               u_collector_check.LONG_COLLECTORS));
         end
       end
+      "sfu_slow": begin
+        if (u_pool_check.sfu_place_windows == 0)
+          tb_fail("no SFU wait over the bound that only the place limits exempt");
+      end
+      "lsu_place_barrier": begin
+        if (u_pool_check.lsu_heads_places == 0)
+          tb_fail("no cycle with every active warp at a load or store and both LSU places taken");
+        if (u_pool_check.lsu_place_windows == 0)
+          tb_fail("no LSU wait over the bound that only the place limits exempt");
+      end
       "release_wake": begin
         if (u_pool_check.release_wakes == 0)
           tb_fail("no judged wake landed beside a barrier release of two or more warps");
