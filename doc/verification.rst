@@ -27,8 +27,8 @@ Component                    Role
                              order. Words and fetch errors come from the model.
 ``mws_tb_alu``               One per ALU port. Computes lanes through the model
                              and answers exactly 4 cycles after the transfer.
-``mws_tb_sfu``               One request every 4 cycles, results after 12 cycles
-                             in request order.
+``mws_tb_sfu``               One request every 4 cycles, results in request
+                             order after ``sfu_latency`` cycles.
 ``mws_tb_lsu``               Own memory, random or fixed latency, out-of-order
                              load responses, poisoned words answer with an error.
 ``mws_tb_apb_bus``           APB4 requester. Accesses are served in call order.
@@ -128,6 +128,8 @@ Knob                     Fallback     Meaning
 ``ic_reorder``           0 (1)        Cache answers out of request order.
 ``alu_ready_pct``        100 (85)     Probability of ``alu_req_ready``.
 ``sfu_req_ready_pct``    100 (70)     Probability of ``sfu_req_ready``.
+``sfu_latency``          12           Cycles from an SFU request transfer to the
+                                      offer of its result.
 ``lsu_req_ready_pct``    100 (60)     Probability of ``lsu_req_ready``.
 ``lsu_latency_min/max``  2, 20 (60)   Load latency range in cycles.
 ``done_ready_pct``       100 (70)     Probability of ``done_ready``.
@@ -256,6 +258,18 @@ Test                         Var.     Seeds  Covers
                                              in one bank.
 ``cap_load_share``           A        1      S20. Loads beside two RCPs held by a
                                              nearly idle SFU, LSU always ready.
+``sfu_slow``                 A, B     2      RCP and IADD pairs of 8 warps (16 in
+                                             variant B, program ``sfu_slow16``) on
+                                             an SFU that answers after 40 cycles.
+                                             RCPs wait for result entries in both
+                                             SFU places while the SFU port is
+                                             almost never stalled (section 9.4).
+``lsu_place_barrier``        A, B     2      32 warps meet at a barrier six times
+                                             and then issue four stores and four
+                                             loads each, so all 8 active warps of
+                                             a scheduler wait for the two LSU
+                                             places with every ready high
+                                             (sections 7.2, 9.4).
 ``tag_collector_loss``       B        1      S22. A load warp starving on tags while
                                              its scheduler's collectors are full.
 ``park_full_drop``           A, B     1      Fetch responses arriving ahead of empty
@@ -307,14 +321,15 @@ Test                         Var.     Seeds  Covers
 
 The pool tests (``double_wake``, ``launch_half_choice``, ``aged_promotion``,
 ``starvation_intermittent``, the seven tests from ``lsu_stall_follower`` to
-``record_push_order``, ``quota_cap``, ``release_wake``, ``elided_two_writes``
-and ``random_stress``) fail when the situation they build never arose, because
-the rule they aim at was then not checked. The counts behind that decision are
-printed as ``POOL`` lines. The six meeting tests from ``fault_pop_race`` to
-``barrier_zero_launch`` fail in the same way, with their counts printed as
-``MEET`` lines, and so do ``fetch_meet``, ``shared_pipe_order`` and
-``warp_state_reads``, with ``ORDER`` and ``STATUS`` lines. The following table
-gives the situation each of the newer tests must reach at least once.
+``record_push_order``, ``quota_cap``, ``release_wake``, ``elided_two_writes``,
+``sfu_slow``, ``lsu_place_barrier`` and ``random_stress``) fail when the
+situation they build never arose, because the rule they aim at was then not
+checked. The counts behind that decision are printed as ``POOL`` lines. The six
+meeting tests from ``fault_pop_race`` to ``barrier_zero_launch`` fail in the
+same way, with their counts printed as ``MEET`` lines, and so do
+``fetch_meet``, ``shared_pipe_order`` and ``warp_state_reads``, with ``ORDER``
+and ``STATUS`` lines. The following table gives the situation each of the newer
+tests must reach at least once.
 
 ===========================  ====================================================
 Test                         Situation counted
@@ -343,6 +358,14 @@ Test                         Situation counted
 ``release_wake``             A judged wake whose write falls within one cycle of
                              a barrier release that made two or more warps of
                              the scheduler candidates.
+``sfu_slow``                 A dependency-ready wait over 16 cycles that only
+                             the place limits exempt, of a head that needs an
+                             SFU place (section 5.4).
+``lsu_place_barrier``        A cycle in which all 8 active warps of a scheduler
+                             have a load or store at their head and both LSU
+                             places are taken, and a wait over 16 cycles that
+                             only the place limits exempt, of a head that needs
+                             an LSU place.
 ``random_stress``            The LSU saturated, the SFU saturated and all 32
                              tags in use for 1,000 cycles each, a launch after
                              8 or more cycles of ``lsu_req_ready`` low, and 20
@@ -803,11 +826,13 @@ fails when a scheduler never reaches three. The ``COLLECTORS`` lines give, per
 scheduler, the largest count, the cycles at three and the cycles over three.
 
 A head that needs an SFU or LSU place, as an SFU instruction, a load or store
-or a follower of one, also counts as saturated in a cycle in which 3
-collectors of its scheduler take SFU or LSU places and the request port of
-the other of the two pipes shows valid high and ready low. The count is taken
-from the pool checker's collector shadow at the cycle start. A head that needs
-places of both pipes counts as saturated when either of them does.
+or a follower of one, also counts as saturated in a cycle in which the place
+limits leave its scheduler no place of that pipe. This is the case when 2
+collectors of the scheduler take a place of that pipe, or 3 take SFU or LSU
+places. The counts are taken from the pool checker's collector shadow at the
+cycle start, and a free place reserved for another warp does not count. A
+head that needs places of both pipes counts as saturated when either of them
+does.
 
 A load is saturated when no tag is offered to its scheduler. The checker
 counts the tags in use from the issue trace and the response port, and finds
@@ -818,8 +843,10 @@ instruction, or when the top warp lacked only a collector in the previous
 cycle and the warp judged is another one.
 
 Beside the dependency-ready window the checker keeps a second window that
-ignores the collector clause. The ``POOL`` lines give the number of waits over
-16 cycles that only the collector clause exempts, and the longest of them.
+ignores the collector clause and a third that ignores the place clause. The
+``POOL`` lines give the number of waits over 16 cycles that only the collector
+clause exempts, and the longest of them. They also give, per pipe, the waits
+over 16 cycles that only the place limits exempt, and the longest such wait.
 
 5.5 Warp Status Reads
 ---------------------
@@ -983,9 +1010,10 @@ Cover property                   Event
                                  full with draining warps.
 ``c_collectors_full_window``     A dependency-ready wait of 8 cycles or more ends
                                  because no collector is free for the warp.
-``c_cap_refused``                A dependency-ready warp whose pipe has a place
-                                 left finds three collectors taking SFU or LSU
-                                 places.
+``c_cap_refused``                A dependency-ready warp that needs an SFU or LSU
+                                 place, itself or as a follower, finds a place
+                                 of that pipe left but three collectors taking
+                                 SFU or LSU places.
 ===============================  =================================================
 
 A write-back meeting four collector reads on one bank is not visible at the
