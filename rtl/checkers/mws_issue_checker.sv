@@ -66,8 +66,10 @@ module mws_issue_checker
 
   localparam int unsigned COLL_BASE = SCHED * COLL_PER_SCHED;
   localparam int unsigned LOCAL_COLL_W = $clog2(COLL_PER_SCHED);
+  localparam int unsigned ISSUE_BOUND = 16;
+  localparam int unsigned AGE_W = $clog2(ISSUE_BOUND + 1);
   localparam int unsigned READY_BOUND = 16;
-  localparam int unsigned AGE_W = $clog2(READY_BOUND + 1);
+  localparam int unsigned READY_W = $clog2(READY_BOUND);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -270,16 +272,43 @@ module mws_issue_checker
     end else begin
       for (int i = 0; i < LOCAL_WARPS; i++) begin
         if (pick[i] || !dep_ready_any[i] || exempt[i]) bound_age[i] <= '0;
-        else if (bound_age[i] < AGE_W'(READY_BOUND)) bound_age[i] <= bound_age[i] + 1'b1;
+        else if (bound_age[i] < AGE_W'(ISSUE_BOUND)) bound_age[i] <= bound_age[i] + 1'b1;
       end
     end
   end
 
   for (genvar i = 0; i < LOCAL_WARPS; i++) begin : g_bound
     a_issue_bound :
-    assert property (dep_ready_any[i] && !exempt[i] && bound_age[i] == AGE_W'(READY_BOUND) |->
+    assert property (dep_ready_any[i] && !exempt[i] && bound_age[i] == AGE_W'(ISSUE_BOUND) |->
                      pick[i])
-    else $error("issue %0d: local warp %0d waited %0d cycles", SCHED, i, READY_BOUND);
+    else $error("issue %0d: local warp %0d waited %0d cycles", SCHED, i, ISSUE_BOUND);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ready-cycle bound
+  // ---------------------------------------------------------------------------
+  // Cycles in which the warp lacks a resource, or ISSUE_EN is 0 and clears
+  // ready, neither count nor restart the count. The wait count of the
+  // scheduler runs through them, so this bound needs no exemption.
+  logic [LOCAL_WARPS-1:0][READY_W-1:0] ready_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_age <= '0;
+    end else begin
+      for (int i = 0; i < LOCAL_WARPS; i++) begin
+        if (pick[i] || !dep_ready_any[i]) ready_age[i] <= '0;
+        else if (ready[i] && ready_age[i] < READY_W'(READY_BOUND - 1))
+          ready_age[i] <= ready_age[i] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < LOCAL_WARPS; i++) begin : g_ready
+    a_ready_bound :
+    assert property (ready[i] && ready_age[i] == READY_W'(READY_BOUND - 1) |-> pick[i])
+    else
+      $error("issue %0d: local warp %0d not selected in %0d ready cycles", SCHED, i, READY_BOUND);
   end
 
 endmodule
