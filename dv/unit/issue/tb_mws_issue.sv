@@ -19,6 +19,15 @@ module tb_mws_issue
   localparam int unsigned WAIT_LIMIT = 31;
   localparam int unsigned ISSUE_BOUND = 16;
 
+  // Tag reservation taken in turn on scheduler 1, variant B only
+  localparam int unsigned TURN_HOLDERS = 8;
+  localparam int unsigned TURN_PRELUDE = 10;
+  localparam int unsigned TURN_CYCLES = 2 * TURN_HOLDERS;
+  localparam int TURN_LOAD = 0;
+  localparam int TURN_TOP = 2;
+  localparam int TURN_LOW_TAG = 3;
+  localparam int TURN_HIGH_TAG = 29;
+
   // ---------------------------------------------------------------------------
   // Clock, reset and interfaces
   // ---------------------------------------------------------------------------
@@ -873,6 +882,135 @@ module tb_mws_issue
   endtask
 
   // ---------------------------------------------------------------------------
+  // Load beside a tag reservation of the other scheduler
+  // ---------------------------------------------------------------------------
+  // The top warps of scheduler 1 claim the tag reservation in turn. Two tags
+  // are free in every second cycle and none in between, so each holder takes
+  // the lowest tag and the next top warp claims in the cycle after. A load
+  // warp of scheduler 0 must take the highest tag in the first cycle beside a
+  // holder. It cannot claim the reservation itself, because an SFU warp short
+  // of a place stays the top warp of scheduler 0.
+  int turn_issue;
+  int turn_tag;
+  int turn_holder;
+  int turn_claims;
+
+  function automatic dec_t class_entry(bit sfu);
+    dec_t e;
+    e          = random_entry();
+    e.fault    = FAULT_NONE;
+    e.ctrl     = CTRL_NOP;
+    e.dst_en   = 1'b1;
+    e.dst_pred = 1'b0;
+    e.src_en   = 3'b001;
+    e.opcode   = sfu ? OP_RCP : OP_LD;
+    e.iclass   = sfu ? CLASS_SFU : CLASS_LOAD;
+    e.pipe     = sfu ? PIPE_SFU : PIPE_LSU;
+    return e;
+  endfunction
+
+  task automatic place_warp(int w, bit sfu, bit dep);
+    pool.active[w]     = 1'b1;
+    head.valid[w]      = 1'b1;
+    head.entry[w]      = class_entry(sfu);
+    pred.guard_mask[w] = pred.launch_mask[w];
+    sb.dep_ready[w]    = dep;
+    sb.guard_ready[w]  = dep;
+  endtask
+
+  task automatic tag_turns();
+    automatic int last_holder = -1;
+    automatic bit beside;
+
+    // Reset into a fixed world
+    @(negedge clk);
+    rst_n = 1'b0;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      rank[w]             = w;
+      pool.active[w]      = 1'b0;
+      pool.demote[w]      = 1'b0;
+      warps.running[w]    = 1'b1;
+      warps.barrier[w]    = 1'b0;
+      head.valid[w]       = 1'b0;
+      pred.launch_mask[w] = '1;
+      sb.long_wait[w]     = 1'b0;
+      coll.warp_long[w]   = 1'b0;
+    end
+    for (int i = 0; i < NUM_WARPS; i++) begin
+      for (int j = 0; j < NUM_WARPS; j++) warps.older[i][j] = (i != j) && is_older(i, j);
+    end
+    for (int k = 0; k < TURN_HOLDERS; k++) place_warp(2 * k + 1, 1'b0, 1'b1);
+    place_warp(TURN_LOAD, 1'b0, 1'b0);
+    place_warp(TURN_TOP, 1'b1, 1'b1);
+
+    // Both SFU places of scheduler 0 taken, every other collector free
+    for (int c = 0; c < NUM_COLL; c++) begin
+      coll.free[c]      = c >= COLL_SFU_QUOTA;
+      coll.holds_sfu[c] = c < COLL_SFU_QUOTA;
+      coll.holds_lsu[c] = 1'b0;
+      coll.conflict[c]  = 1'b0;
+    end
+    ldtag.avail   = '0;
+    ldtag.tag[0]  = LOAD_TAG_W'(TURN_LOW_TAG);
+    ldtag.tag[1]  = LOAD_TAG_W'(TURN_HIGH_TAG);
+    alu_saturated = '0;
+    sfu_saturated = 1'b0;
+    lsu_saturated = 1'b0;
+    issue_en      = 1'b1;
+    reset_reference();
+    for (int s = 0; s < NUM_SCHED; s++) last_valid[s] = 1'b0;
+    @(posedge clk);
+
+    turn_issue  = -1;
+    turn_tag    = -1;
+    turn_holder = -1;
+    turn_claims = 0;
+    for (int step = 0; step < TURN_PRELUDE + TURN_CYCLES; step++) begin
+      automatic int turn = step - int'(TURN_PRELUDE);
+      @(negedge clk);
+      rst_n = 1'b1;
+
+      // No tag in the prelude, then two free tags in every second cycle
+      ldtag.avail = {NUM_SCHED{turn >= 0 && turn % 2 == 1}};
+      if (turn == 0) begin
+        sb.dep_ready[TURN_LOAD]   = 1'b1;
+        sb.guard_ready[TURN_LOAD] = 1'b1;
+      end
+      #1;
+      reference();
+      compare(CYCLES + step);
+      if (issue.valid[0] && int'(issue.warp[0]) == TURN_LOAD && turn_issue < 0) begin
+        turn_issue  = turn;
+        turn_tag    = int'(issue.load_tag[0]);
+        turn_holder = ref_tag_warp;
+      end
+      @(posedge clk);
+      commit_reference();
+
+      // A selected warp leaves the contest
+      for (int s = 0; s < NUM_SCHED; s++) begin
+        if (exp_valid[s]) head.valid[exp_warp[s]] = 1'b0;
+      end
+      if (ref_tag_warp >= 0 && ref_tag_warp != last_holder && sched_of(ref_tag_warp) == 1)
+        turn_claims++;
+      last_holder = ref_tag_warp;
+    end
+
+    beside = turn_issue == 1 && turn_tag == TURN_HIGH_TAG && turn_holder >= 0 &&
+        sched_of(turn_holder) == 1;
+    $display("tag reservation claimed in turn on scheduler 1 %0d times", turn_claims);
+    if (turn_issue < 0)
+      $display("load of scheduler 0 not selected in %0d cycles of the turns", TURN_CYCLES);
+    else
+      $display("load of scheduler 0 selected in cycle %0d of the turns with tag %0d", turn_issue,
+               turn_tag);
+    if (turn_claims != TURN_HOLDERS)
+      fail(CYCLES, $sformatf("%0d claims on scheduler 1, expected %0d", turn_claims, TURN_HOLDERS));
+    if (!beside)
+      fail(CYCLES, "load of scheduler 0 did not take the highest free tag beside the holder");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
   int seed;
@@ -907,6 +1045,8 @@ module tb_mws_issue
       @(posedge clk);
       commit_reference();
     end
+
+    if (NUM_SCHED == 2) tag_turns();
 
     // Every feature must have been exercised
     n_missing = 0;
