@@ -11,7 +11,6 @@ module mws_tb_invariant_check
            mws_trace_if.monitor trace,
     input  logic                launch_valid,
     input  logic                launch_ready,
-    input  logic                issue_enable,
     input  logic                issue_blocked,
     input  logic                watch,
     input  int                  max_cycles,
@@ -78,24 +77,25 @@ module mws_tb_invariant_check
   // ---------------------------------------------------------------------------
   // Ready bound
   // ---------------------------------------------------------------------------
+  // Ready cycles are counted while the warp stays dependency-ready, so cycles
+  // in which it lacks a resource pause the count instead of restarting it.
   always @(posedge trace.clk) begin
     for (int w = 0; w < NUM_WARPS; w++) begin
-      if (!trace.rst_n || !issue_enable || issued_now[w] ||
-          !(trace.warp_ready[w] && trace.warp_active[w])) begin
+      if (!trace.rst_n || issued_now[w] || !(trace.warp_dep_ready[w] && trace.warp_active[w])) begin
         ready_wait[w] <= 0;
-      end else begin
+      end else if (trace.warp_ready[w]) begin
         ready_wait[w] <= ready_wait[w] + 1;
       end
     end
   end
 
   always_comb begin
-    for (int w = 0; w < NUM_WARPS; w++) late[w] = ready_wait[w] > READY_BOUND;
+    for (int w = 0; w < NUM_WARPS; w++) late[w] = ready_wait[w] >= READY_BOUND;
   end
 
   a_ready_issues :
   assert property (@(posedge trace.clk) disable iff (!trace.rst_n) late == '0)
-  else fail($sformatf("ready active warps 0x%08h waited more than %0d cycles", late, READY_BOUND));
+  else fail($sformatf("ready active warps 0x%08h passed over in %0d ready cycles", late, READY_BOUND));
 
   // ---------------------------------------------------------------------------
   // Pool and issue consistency

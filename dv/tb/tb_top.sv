@@ -640,7 +640,6 @@ module tb
       .trace        (trace),
       .launch_valid (launch_valid),
       .launch_ready (launch_ready),
-      .issue_enable (issue_enable),
       .issue_blocked(issue_blocked),
       .watch        (watch),
       .max_cycles   (max_cycles),
