@@ -20,8 +20,11 @@ S27, and a review of the restart of candidates without a head, the fix of
 S27, added S28. A review of three later changes, the fetch of a variant B
 warp with one plain entry left, the cap of three collectors for SFU and LSU
 work in every cycle and the promotion of the longest-waiting aged candidate
-ahead of fresh wakes, added S29 and S30. Every fix below is part of the Malvasia-WS Interface
-Specification and the Malvasia-WS Microarchitecture. The last column names
+ahead of fresh wakes, added S29 and S30. A review of the order of the fetch
+park slots and of the place limits in the issue bound added S31 to S36, and a
+review of their fixes, the load tag reservation of one scheduler and the bound
+on ready cycles, added S37 to S40. Every fix below is part of the Malvasia-WS
+Interface Specification and the Malvasia-WS Microarchitecture. The last column names
 the tests that cover each case.
 Every one of them is in the suite that ``make test`` runs, and they passed in
 the run recorded in the test plan, except where a row says the case is open.
@@ -458,6 +461,105 @@ test that covers it.
        the known issues, as is the narrower reading.
      - ``wake_vs_aged`` (variant A), ``aged_order``, the wake-bound and
        overdue-bound assertions
+   * - S31
+     - Variant B, 31 load tags in use, loads returning every second cycle.
+       Successive top warps of scheduler 1 with load heads claim the tag
+       reservation in turn. Each reservation kept the highest free tag from
+       a load warp of scheduler 0 for one cycle, so that warp lacked a tag in
+       every second cycle with nothing saturated and was selected after 18
+       cycles. The issue-bound assertion fired on this legal input.
+     - High
+     - The reservation keeps tags only from the other warps of its own
+       scheduler (section 9.3). The other scheduler is offered a tag only
+       when two or more are free and never the one offered to the holder,
+       so the holder still gets the first tag that frees.
+     - The variant B tag case of the issue unit testbench,
+       ``tag_reserve_both``, ``tag_collector_loss``,
+       ``saturated_tag_order``, the issue-bound assertion
+   * - S32
+     - Variant A with the LSU always ready. Both LSU places are taken in one
+       cycle of every three, and the place-limit rule of section 9.4 counts
+       each such cycle as saturation, so a warp with a store head restarts
+       its window every third cycle. A fault that clears its wait count
+       while it lacks a place leaves it unselected for 200 cycles, and a
+       check written from the bound with exemptions stays silent.
+     - Medium
+     - A third bound counts only the cycles in which the warp is ready in
+       every respect, from the cycle it becomes dependency-ready, with no
+       exemption. It follows from the starvation order of section 9.3 (8
+       cycles before the warp starves, then at most one to each of the 7
+       other active warps).
+     - The ready-cycle assertion of the issue checker in every test and in
+       the issue unit testbench. The fault was planted on a copy and caught
+       there (Verification Plan)
+   * - S33
+     - Two parked fetch responses can both be written, and the warp of the
+       later one halts on a load error in the cycle the first is written. Its
+       response is discarded, while section 3.5 and the collision row said
+       it would be written in the next cycle.
+     - Medium
+     - Section 3.5 and the collision row say that such a response is
+       discarded.
+     - ``halt_parked_fetch``, the park-bound assertion of the fetch checker
+   * - S34
+     - Variant B with a fetch response in every cycle. The fetch unit wrote
+       the lowest ready park slot first and parked each new response in the
+       lowest free slot, so slot 0 was refilled and written in every cycle
+       and slot 1 waited as long as responses kept reaching empty buffers.
+       The specification text had been changed ahead of the design.
+     - Medium
+     - The fetch unit keeps which slot was filled earlier in one register
+       bit and writes that slot first. The fetch checker asserts the order
+       and the two-cycle bound.
+     - ``fetch_saturation`` (both variants, seeds 1 and 2), the order
+       monitor, the park-order and park-bound assertions
+   * - S35
+     - "For a follower its pipe is the pipe of the place it needs" could be
+       read as applying to a refusing port as well, so two checkers could
+       exempt an IADD that follows an RCP on different ports.
+     - Low
+     - Section 9.4 says the follower clause belongs to the place-limit rule,
+       and that a refusing port counts only for the pipe of the instruction
+       itself.
+     - Reading only
+   * - S36
+     - The sentence on result entries in section 9.4 named the SFU and the
+       ALU and left out the LSU, which dispatches without a result entry.
+     - Low
+     - Section 9.4 says that loads and stores need no result entry, and
+       that full LSU result entries show as no tag offered.
+     - Reading only
+   * - S37
+     - While ``CTRL.ISSUE_EN`` is 0 a warp can meet every condition of
+       section 9.2 for 20 cycles, so the ready-cycle bound, which has no
+       exemption, would fail as written.
+     - Medium
+     - Section 9.2 says that no warp is ready in every respect while
+       ``CTRL.ISSUE_EN`` is 0, as the design and the trace already do.
+     - ``issue_enable``, the ready-cycle assertion
+   * - S38
+     - Section 9.4 said that its bounds are checked by assertions, and no
+       assertion checked the new ready-cycle bound.
+     - Medium
+     - The issue checker asserts it.
+     - The ready-cycle assertion of the issue checker
+   * - S39
+     - Variant B. Warps 4 and 7 have parked responses, warp 4's parked
+       first. Both issue their last entries in one cycle, and a load error
+       halts warp 4 in it. In the next cycle the design discards warp 4's
+       response and writes warp 7's, while the text asked for warp 4's to
+       be written first.
+     - Medium
+     - A parked response can be written only while its warp is live
+       (section 3.5), so only warp 7's can be written in that cycle.
+     - Reading and the park-order assertion, which judges only live warps
+   * - S40
+     - Section 9.3 still said that the holder of the tag reservation is
+       offered every free tag, which the new sentence on the other scheduler
+       contradicts.
+     - Low
+     - It now says that the holder is offered a tag whenever one is free.
+     - Reading only
 
 3. Cases That Held
 ==================
@@ -465,7 +567,8 @@ test that covers it.
 The reviews of the scheduling fixes (S16 to S23), of the registered fetch
 request port, counter events and register file write port, of the hold of
 warps released without a head, of the restart of candidates without a
-head and of the three changes of S29 and S30 also worked the following cases through the rules and found no fault.
+head, of the three changes of S29 and S30 and of the changes of S31 to S40
+also worked the following cases through the rules and found no fault.
 The review of the registered ports found no case to add to the findings. The
 following table lists each case with the test that covers it, or says that
 it was checked by reading only.
@@ -648,6 +751,40 @@ it was checked by reading only.
        the cap rests on the exemption of section 9.4 and on the place
        reservation of the top warp.
      - ``cap_load_share`` (variant A, seed 1), the issue-bound assertion
+   * - A new fetch response in a cycle in which both parked responses can
+       be written parks behind them. With one response per cycle the park
+       slots act as a two-cycle delay line and stay within the bound. A
+       response that meets the issue emptying its buffer parks for one cycle.
+     - ``fetch_saturation``, the park-bound assertion
+   * - Two variant B early requests made with one park slot free lose the
+       second response, which costs one request. The rotating pointer serves
+       a waiting warp within 31 of its choices and gets every second
+       contested choice, and the scheduler bit alternates.
+     - ``fetch_meet``, ``fetch_saturation``
+   * - A 40-cycle SFU that fills the four SFU result entries, and a barrier
+       release of 8 warps with load or store heads, are both exempted by the
+       place limits. A shortage of ALU result entries and bank conflicts show
+       as full collectors, and the shared SFU and LSU dispatch registers of
+       variant B as full places.
+     - ``sfu_slow``, ``lsu_place_barrier``, ``bank_bound_alu``, the
+       issue-bound assertion
+   * - A place reservation blocks a warp for at most one cycle after an
+       exempt cycle. A collector reservation counts as saturation. Control
+       and elided heads are selected within 15 cycles, and a follower either
+       waits behind its older instruction or is held by the place limits.
+     - ``quota_cap``, ``lsu_stall_follower``, the issue-bound assertion
+   * - With the reservation of one scheduler, its holder still gets the
+       first tag that frees, because its scheduler is favoured. Two
+       reservations never shut each other out (S8), and the other scheduler
+       cannot take every returning tag (S22). While a reservation is kept no
+       tag is free, so the change matters only in the first cycle of a hold.
+     - ``tag_reserve_both``, ``tag_collector_loss``, the variant B tag case
+       of the issue unit testbench
+   * - The ready-cycle bound holds with wait counts at 31 and ties, a
+       nonzero wait count at the start, the greedy warp, reservations and
+       ready cycles scattered between cycles that lack a resource. The
+       longest count seen was 11 ready cycles.
+     - The ready-cycle assertions of the issue checker and the testbench
 
 4. Malvasia-LSU
 ===============
