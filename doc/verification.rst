@@ -720,8 +720,9 @@ Model comparison                    Section 2.
 ``a_alu_latency``, tag reuse        ALU results return at 4 cycles, SFU requests
                                     keep 4 cycles apart, no tag is reused while
                                     outstanding, one fetch per warp.
-``a_ready_issues``                  An active warp ready in every respect is
-                                    selected within 16 cycles.
+``a_ready_issues``                  An active warp that stays dependency-ready is
+                                    selected by its 16th cycle ready in every
+                                    respect (section 5.4).
 ``a_issue_active``                  Only active warps issue.
 ``a_issue_half``                    Each scheduler issues only its own half.
 ``a_pool_size``                     At most 8 active warps per scheduler.
@@ -894,6 +895,27 @@ ignores the collector clause and a third that ignores the place clause. The
 ``POOL`` lines give the number of waits over 16 cycles that only the collector
 clause exempts, and the longest of them. They also give, per pipe, the waits
 over 16 cycles that only the place limits exempt, and the longest such wait.
+
+The load tag reservation of the checker's model keeps tags only from the other
+warps of the holder's scheduler, as section 9.3 of the Interface
+Specification states. A load of the other scheduler that takes a tag while the
+reservation holds is no error.
+
+The ready-cycle bound of section 9.4 has no exemption, so it still catches a
+warp that the place limits keep exempt. ``a_ready_issues`` counts, per warp,
+the cycles in which the trace shows it ready in every respect and it does not
+issue. The count pauses in cycles in which the warp lacks a resource, returns
+to zero when the warp issues or stops being dependency-ready, and fails at 16.
+The issue checker asserts the same bound inside the block (``a_ready_bound``).
+A deliberate test bug on a scratch copy, the wait count cleared in every cycle
+in which a warp lacks an LSU place, left warps unselected past their 16th
+ready cycle. ``a_ready_bound`` fired in every run of the issue unit testbench
+and in ``random_stress`` (variant A, seeds 1 to 4) and ``random_loads``
+(variant A, seeds 1 and 2), where the issue-bound assertion stayed silent. The
+longest ready-cycle count seen on the design was 11, in the issue unit
+testbench. The unit testbench also runs, in variant B, a directed case in
+which eight load warps of scheduler 1 take the reservation in turn and a load
+warp of scheduler 0 must take the highest free tag beside each holder.
 
 5.5 Warp Status Reads
 ---------------------
