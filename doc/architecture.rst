@@ -342,16 +342,20 @@ The load tag reservation is one register in the issue stage for the whole
 block, holding the reserving warp. The top warp claims it only in a cycle in
 which no tag is offered to its scheduler, and when both schedulers claim in
 one cycle the favoured one wins. The holder keeps it while no tag is offered
-to it, also while it lacks a collector or a place, because the other
-scheduler would otherwise take every tag that returns meanwhile. It lets it
-go after it is selected, leaves the pool, is overtaken or is offered a tag and
-not selected. A claim made only because the free tags were reserved for the
-holder would pass the reservation between the schedulers in every cycle, and
-a holder kept while tags are free would let loads go one at a time. The
-holder's scheduler is favoured in the tag offer, so that it sees a lone free
-tag, and a free tag is kept from other warps in at most one cycle. Every
-readiness term that these rules add comes from registers, which keeps them
-off the select loop.
+to it, also while it lacks a collector or a place, because the other scheduler
+would otherwise take every tag that returns meanwhile. It lets it go after it
+is selected, leaves the pool, is overtaken or is offered a tag and not
+selected. A claim made only because the free tags were reserved for the holder
+would pass the reservation between the schedulers in every cycle, and a holder
+kept while tags are free would let loads go one at a time. The holder's
+scheduler is favoured in the tag offer, so that it sees a lone free tag, and a
+free tag is kept from the other warps of that scheduler in at most one cycle.
+Each scheduler's readiness sees only its own scheduler's reservation. The
+other scheduler is offered only the highest of two or more free tags, never
+the holder's, and blocking it as well would let claims taken in turn on one
+scheduler hold a load of the other back in every second cycle. Every readiness
+term that these rules add comes from registers, which keeps them off the
+select loop.
 
 7. Operand Collection
 =====================
