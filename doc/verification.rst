@@ -1168,9 +1168,9 @@ Cover property                   Event
                                  waiting.
 ``c_aged_promotion``             A barrier-release candidate promoted at the aged
                                  limit.
-``c_sfu_starved_issue``          A warp with an SFU head issues after being
-                                 dependency-ready for 8 cycles and held back by
-                                 the quota.
+``c_sfu_starved_issue``          A warp with an SFU head issues after it starved
+                                 (wait count 8 or more) while the place limits
+                                 left its scheduler no SFU place.
 ``c_launch_half_forced``         A launch goes to one half because the other is
                                  full with draining warps.
 ``c_collectors_full_window``     A dependency-ready wait of 8 cycles or more ends

@@ -188,7 +188,7 @@ module mws_tb_pool_check
   int unsigned dep_wait        [NUM_WARPS];
   int unsigned pipe_wait       [NUM_WARPS];
   int unsigned place_wait      [NUM_WARPS];
-  bit          dep_blocked     [NUM_WARPS];
+  bit          quota_starved   [NUM_WARPS];
   bit          last_was_compare[NUM_WARPS];
   bit [2:0]    last_compare_reg[NUM_WARPS];
 
@@ -472,7 +472,7 @@ module mws_tb_pool_check
     candidate_age[w]    = 0;
     dep_wait[w]         = 0;
     pipe_wait[w]        = 0;
-    dep_blocked[w]      = 1'b0;
+    quota_starved[w]    = 1'b0;
     wake_armed[w]       = 1'b0;
     last_was_compare[w] = 1'b0;
     wait_count[w]       = 0;
@@ -1337,7 +1337,7 @@ module mws_tb_pool_check
           dep_wait[w]    = 0;
           pipe_wait[w]   = 0;
           place_wait[w]  = 0;
-          dep_blocked[w] = 1'b0;
+          quota_starved[w] = 1'b0;
           continue;
         end
         head = decode_at(head_pc[w]);
@@ -1360,16 +1360,19 @@ module mws_tb_pool_check
           if (pipe_wait[w] == DEP_READY_BOUND + 1 && dep_wait[w] < DEP_READY_BOUND)
             collector_exempt_windows++;
         end
+        // The place limits now restart the window, so a starving SFU head
+        // held back by them is followed on the wait count instead
+        if (!issued_now[w] && head.sfu && wait_count[w] >= STARVE_CYCLES &&
+            !place_available(scheduler_of(w), PIPE_SFU))
+          quota_starved[w] = 1'b1;
         if (issued_now[w]) begin
-          if (dep_wait[w] >= STARVE_CYCLES) begin
-            dep_windows++;
-            if (head.sfu && dep_blocked[w]) begin
-              sfu_starved_issues++;
-              cover_sfu_starved_issue = 1'b1;
-            end
+          if (dep_wait[w] >= STARVE_CYCLES) dep_windows++;
+          if (head.sfu && quota_starved[w]) begin
+            sfu_starved_issues++;
+            cover_sfu_starved_issue = 1'b1;
           end
-          dep_wait[w]    = 0;
-          dep_blocked[w] = 1'b0;
+          dep_wait[w]      = 0;
+          quota_starved[w] = 1'b0;
         end else if (pipe_saturated(w, head) || head.legal && !head.control && collectors_saturated(w))
         begin
           if (!pipe_saturated(w, head) && dep_wait[w] >= STARVE_CYCLES) begin
@@ -1377,10 +1380,8 @@ module mws_tb_pool_check
             cover_collectors_full = 1'b1;
           end
           dep_wait[w]    = 0;
-          dep_blocked[w] = 1'b0;
         end else begin
           dep_wait[w]++;
-          if (!trace.warp_ready[w]) dep_blocked[w] = 1'b1;
           if (dep_wait[w] > DEP_READY_BOUND) begin
             fail($sformatf("warp %0d dependency-ready for %0d cycles without selection at pc 0x%06h",
                            w, dep_wait[w], head_pc[w]));
@@ -2061,7 +2062,7 @@ module mws_tb_pool_check
   function automatic void report();
     $display("POOL wake events %0d checked %0d, double wakes %0d (%0d with barrier candidates)",
              wake_events, wake_checked, double_wakes, double_wakes_barrier);
-    $display("POOL aged promotions %0d (%0d launch or barrier, %0d barrier), starved SFU issues %0d of %0d",
+    $display("POOL aged promotions %0d (%0d launch or barrier, %0d barrier), SFU issues starved by the place limits %0d, issues after 8 unexempted cycles %0d",
              aged_promotions, aged_late_class, aged_barrier, sfu_starved_issues, dep_windows);
     $display("POOL forced half %0d, all demoted %0d, compare-guard %0d, divergent 3 pipes %0d, elided pending %0d",
              half_forced, all_demoted, compare_then_guard, divergent_three_pipes,
