@@ -23,25 +23,21 @@ Both variants are built from one source tree, with the following sizes.
 
 ## Release
 
-This tree is release 1.1. It holds Malvasia-WS, changed since release 1.0 in
-three rules listed below, and the first release of Malvasia-LSU. Each block
-has its RTL (`rtl/`, the LSU in `rtl/lsu/`), testbench, reference model,
-proofs and mutant table (`dv/`), constraints and layout settings (`syn/`),
-register header (`sw/`) and documents (`doc/`), and both share the tool flow
-(`tools/`). The checks of the requirements were run on the RTL of this
-release: lint, elaboration, tests, coverage, formal proofs and mutants of
-both blocks by `.ci/run`, the joint test of the two blocks by `make test`, and
-synthesis, unit-by-unit layout, sign-off, equivalence and netlist simulation
-by the make targets below. The results, what was not run and the known issues
-of each block follow.
+This tree is release 1.2. It holds Malvasia-WS, changed since release 1.1 in
+the rules listed below, and Malvasia-LSU, whose RTL is that of its first
+release in 1.1. Each block has its RTL (`rtl/`, the LSU in `rtl/lsu/`),
+testbench, reference model, proofs and mutant table (`dv/`), constraints and
+layout settings (`syn/`), register header (`sw/`) and documents (`doc/`), and
+both share the tool flow (`tools/`). The results, what was run on which RTL,
+what was not run and the known issues of each block follow.
 
-Malvasia-WS changed in the following rules since release 1.0. Each was
-reviewed by a reviewer who had no part in it (Design Review, cases S29 and
-S30).
+Malvasia-WS changed in the following rules since release 1.1. Each was
+reviewed by a reviewer who had no part in it (Design Review, cases S31 to
+S40).
 
-- Fetch, variant B: a warp left with one plain instruction buffer entry can be asked for from registers while a park slot is free, so a warp that loses the fetch port in the cycle of its issue is asked for in the next cycle. `perf_conv8` in variant B now meets its target.
-- Collector cap: no more than 3 collectors of a scheduler hold SFU or LSU work in any cycle, whatever the state of the pipes.
-- Promotion: the candidate that has waited longest among those waiting 64 cycles or more is promoted first, one per scheduler per cycle, so aged candidates are promoted in the order they aged, one with each cycle with a free slot.
+- Fetch park order: when both parked instruction cache responses can be written, the one parked earlier is written first, so a parked response is written within two cycles. In release 1.1 slot 0 always went first, and in variant B a response in slot 1 could wait for as long as responses kept arriving (`fetch_saturation`).
+- Load tag reservation, variant B: the reservation keeps tags only from the other warps of its own scheduler, so reservations taken in turn on one scheduler no longer hold back a load of the other.
+- Issue bound: a pipe whose places are at the limits of section 9.2 of the Interface Specification (2 collectors per pipe, 3 for the SFU and the LSU together) counts as saturated for a warp that needs one of its places. The 16-cycle bound and its assertion now hold with an SFU that answers after 40 cycles (`sfu_slow`) and with every active warp at a load or store after a barrier (`lsu_place_barrier`), where the assertion of release 1.1 stopped legal runs. A further bound, counted over the cycles in which a warp is ready in every respect, has no exemption and is asserted in every test.
 
 ## Block diagram
 
@@ -239,7 +235,8 @@ The failing tests stay in the suite and are listed in `dv/known_issues.txt`.
 - `elided_two_writes` (both variants, seeds 1 and 4) fails its own situation check and no check of the design. With the overdue candidate promoted first, a wake judged from a restarting write while an aged candidate waits needs two slots freed in one cycle, and its program no longer reaches that. Two rewritten programs did not reach it either. The list excuses these four runs only while the situation check is their sole failure, so a failure of any design check in them fails `make test` and CI.
 - Review case S30: the 4-cycle wake bound does not count a slot that the overdue candidate takes as free for the woken warp (Malvasia-WS Interface Specification, section 9.4), so a woken warp can wait longer than 4 cycles while single slots free and aged candidates wait. This is narrower than the requirement's wording, and it is what bounds the wait of aged candidates.
 - Review case S28: a warp without an instruction buffer head is restarted as a wake candidate by each of its load or SFU writes, because the pool cannot tell which result its head reads. Its 4-cycle wake bound therefore runs from its last write before the head arrives (section 9.4), not from the write its head reads, and a wake candidate that entered between the two writes can take a freed slot first (`release_restart_order`, variant A, seed 2).
-- The 16-cycle issue bound holds in `cap_alu_share`, `cap_load_share`, `bank_bound_alu` and `quota_cap` only through the rules of section 9.4 that count as saturated a cycle without a free collector, and a cycle in which a place is missing under the cap of 3 collectors while the other of the SFU and LSU stalls. In `cap_load_share` (variant A) seven load warps share the one LSU place that the cap leaves and wait up to 17 cycles.
+- The 16-cycle issue bound of section 9.4 is exempt in every cycle in which no collector of the warp's scheduler is free or the place limits leave no place of its pipe. Places turn over in 4 cycles or more, so warps that need them can wait longer than 16 cycles: up to 17 in `cap_load_share` (variant A) and `lsu_place_barrier`, and up to 138 cycles in `sfu_slow` (variant B), where 16 warps share an SFU that answers after 40 cycles. Such waits are bounded by the ready-cycle bound instead, which counts only the cycles in which the warp is ready in every respect and has no exemption.
+- `lsu_place_barrier` checks that its situation is reached by counting waits longer than 16 cycles that only the place limits exempt, and the longest is 17 cycles. A change of timing elsewhere can make the test miss its situation and fail, although the design is right.
 - The bound on the wait of a promotion candidate is counted in cycles with a free slot of its scheduler, not in cycles. Launch candidates still wait up to 11,861 cycles (`starvation_intermittent`, A) while the active warps keep their slots. Every warp completes once the warps ahead of it leave.
 - The write bound of the result buffers (section 13) is proved only at 8 entries. At the sizes of the variants the proofs did not close, and the bound is checked by assertion in simulation.
 - Timing: `make synth` meets 3.0 ns at its default speed goal. At the balanced goal, run on the RTL of release 1.0 only, the path report before buffering failed by 411.0 ps (A) and 220.4 ps (B), on the outcome of the select loop loaded in the selection cycle by the scoreboard, lifecycle, instruction buffer, load tag and fetch units.
