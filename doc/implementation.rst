@@ -12,11 +12,13 @@ modules of the synthesized netlist, so that each can be laid out and proved on
 its own.
 
 The figures of sections 2.2, 2.3, 6.1, 6.2 and 7 were taken on the current
-RTL, that of release 1.0 with the later changes to the fetch unit and to the
-pool and issue schedulers, by the make targets named with them. Section 3.6
-states which blocks were laid out from the netlists of that RTL and which
-from those of release 1.0. Sections 2.4, 2.5 and 4 give earlier runs on
-earlier RTL, as each of them states.
+RTL, that of release 1.1 with the later changes to the park order of the
+fetch unit and to the load tag reservation of the issue unit, by the make
+targets named with them. Only the fetch and issue units were laid out again
+from the netlists of that RTL. Section 3.6 states which blocks keep their
+layouts from the netlists of release 1.1 or 1.0. Sections 3.7 and 6.4 give
+runs on the netlists of release 1.1, and sections 2.4, 2.5 and 4 give earlier
+runs on earlier RTL, as each of them states.
 
 The following table lists the make targets behind the figures. None of them
 runs in CI. The tools that run each step, and their versions, are listed in
@@ -63,22 +65,24 @@ The following table gives the figures of each variant.
 =============================================  ======================  ======================
 Figure (``make synth``, slow corner, 3.0 ns)   Variant A               Variant B
 =============================================  ======================  ======================
-Cells, macros included                         304,692                 431,849
-Flip-flops                                     46,494                  62,180
-Area, of which 128 register file macros        76,551 um2, 35,224 um2  94,931 um2, 35,224 um2
-Period by the layout estimate of synthesis     1,520 ps                1,590 ps
-Worst slack, path report before buffering      +718.5 ps               +672.9 ps
-Worst register-to-register slack, same report  +1,044.1 ps             +909.4 ps
+Cells, macros included                         304,265                 438,792
+Flip-flops                                     46,495                  62,181
+Area, of which 128 register file macros        76,379 um2, 35,224 um2  96,126 um2, 35,224 um2
+Period by the layout estimate of synthesis     1,455 ps                1,534 ps
+Worst slack, path report before buffering      +699.1 ps               +635.7 ps
+Worst register-to-register slack, same report  +1,106.3 ps             +922.5 ps
 =============================================  ======================  ======================
 
-The path report has no failing end in any group. In both variants its worst
-path runs from the load response tag (``lsu_rsp_tag``) into the candidate
-order of the pool scheduler. The longest estimated path runs from the
-instruction buffer heads into the chain registers of the scoreboard in both
-variants. Each run took about 24 minutes on 4 threads, the two variants side
-by side (``SYN_THREADS=4``), with 4.1 GB and 5.5 GB of peak memory. The
-counters, the fetch request outputs and the register file write mask failed
-in earlier runs and are now driven from registers.
+The path report has no failing end in any group. Its worst path in variant A
+runs from the warp register of a collector (``u_opc``) to a read address pin
+of a register file macro, and in variant B from the load response tag
+(``lsu_rsp_tag``) into the candidate order of the pool scheduler. The longest
+estimated path runs from the instruction buffer heads into the chain registers
+of the scoreboard in both variants. The two variants were synthesized side by
+side on 3 threads each (``SYN_THREADS=3``), beside other jobs at a load
+average of about 45 to 60, in 14.9 and 16.0 minutes, with 4.0 GB and 5.4 GB
+of peak memory. The counters, the fetch request outputs and the register file
+write mask failed in earlier runs and are now driven from registers.
 
 2.3 Results by Unit
 -------------------
@@ -86,28 +90,33 @@ in earlier runs and are now driven from registers.
 The following table gives the figures of each unit from the same runs, taken
 from the cell report by module and the unit summary of ``make synth``. The
 worst slack is that of the path report over the register, macro and output
-ends of the unit. The outputs of the top have +780.1 ps (A) and +735.2 ps (B).
-Synthesis builds each unit with the times of the whole design, and the modules
-of the units whose RTL did not change differ from those of release 1.0 as well
-(``mws_rf`` of variant A has 11,478 cells against 11,546).
+ends of the unit. The outputs of the top have +792.6 ps (A) and +769.8 ps (B).
+Synthesis builds each unit with the times of the whole design, so the module
+of every unit differs in its cell count from that of release 1.1, those whose
+RTL did not change included. The differences run from 1 cell
+(``mws_fault_queue`` of variant B) to 5,732 cells (``mws_scoreboard`` of
+variant B, 74,343 against 68,611). Only ``mws_fetch`` has one flip-flop more
+than at release 1.1 in each variant, the register that marks the older park
+slot. The top module holds 2,363 cells outside the units in variant A and
+3,702 in B, against 1,017 and 2,845 at release 1.1, most of them inverters.
 
 ================================  =======  ============  ============  =============  =======  ============  ============  =============
 Unit                              Cells A  Flip-flops A  Area A (um2)  Worst slack A  Cells B  Flip-flops B  Area B (um2)  Worst slack B
 ================================  =======  ============  ============  =============  =======  ============  ============  =============
-``mws_fetch``                     8,339    1,239         1,083         +1,014.1 ps    8,091    1,294         1,125         +715.1 ps
-``mws_ibuffer``                   22,876   6,656         3,462         +793.9 ps      24,391   6,656         3,529         +738.1 ps
-``mws_predicate``                 26,329   4,608         3,636         +1,105.2 ps    34,841   4,608         4,622         +929.8 ps
-``mws_scoreboard``                71,446   4,576         8,993         +791.1 ps      68,611   4,576         8,548         +716.5 ps
-``mws_pool``                      11,800   848           1,329         +718.5 ps      6,945    592           789           +672.9 ps
-``mws_issue``                     24,871   827           2,857         +1,343.6 ps    19,990   582           2,225         +1,145.8 ps
-``mws_opc``                       34,188   6,752         5,078         +1,043.7 ps    94,972   13,537        13,790        +752.5 ps
-``mws_rf``                        11,478   2,356         36,851        +836.5 ps      17,718   4,432         37,767        +1,205.8 ps
-``mws_dispatch``                  22,816   4,963         3,479         +1,055.5 ps    35,372   6,591         5,423         +788.1 ps
-``mws_writeback``                 46,025   9,413         6,489         +1,029.1 ps    90,843   14,390        13,213        +704.7 ps
-``mws_lifecycle``                 18,649   3,101         2,530         +939.7 ps      18,927   3,101         2,551         +910.4 ps
-``mws_fault_queue``               1,541    426           227           +1,570.1 ps    1,538    426           227           +1,500.8 ps
-``mws_csr``                       3,317    729           473           +1,291.8 ps    6,765    1,395         918           +1,060.7 ps
-Outside the units (``mws_glue``)  1,017    0             64                           2,845    0             202
+``mws_fetch``                     8,305    1,240         1,081         +968.4 ps      8,132    1,295         1,139         +838.6 ps
+``mws_ibuffer``                   23,028   6,656         3,455         +784.6 ps      24,682   6,656         3,567         +743.4 ps
+``mws_predicate``                 26,451   4,608         3,655         +1,158.9 ps    34,034   4,608         4,602         +975.4 ps
+``mws_scoreboard``                69,426   4,576         8,730         +795.0 ps      74,343   4,576         9,358         +683.8 ps
+``mws_pool``                      11,893   848           1,340         +715.1 ps      7,473    592           845           +635.7 ps
+``mws_issue``                     25,029   827           2,902         +1,399.6 ps    19,960   582           2,252         +1,364.0 ps
+``mws_opc``                       34,135   6,752         5,064         +1,015.8 ps    94,584   13,537        13,831        +837.3 ps
+``mws_rf``                        11,491   2,356         36,852        +699.1 ps      17,682   4,432         37,768        +1,185.7 ps
+``mws_dispatch``                  22,648   4,963         3,458         +923.0 ps      35,710   6,591         5,457         +961.8 ps
+``mws_writeback``                 46,125   9,413         6,496         +1,003.1 ps    90,960   14,390        13,315        +935.2 ps
+``mws_lifecycle``                 18,555   3,101         2,524         +947.2 ps      19,109   3,101         2,596         +736.1 ps
+``mws_fault_queue``               1,532    426           227           +1,523.9 ps    1,537    426           228           +1,473.6 ps
+``mws_csr``                       3,284    729           472           +1,215.5 ps    6,884    1,395         923           +1,006.4 ps
+Outside the units (``mws_glue``)  2,363    0             123                          3,702    0             245
 ================================  =======  ============  ============  =============  =======  ============  ============  =============
 
 2.4 Kept Units
@@ -221,14 +230,16 @@ of 316 x 300 um that serves both variants. Its pins stay on M4 and M5.
 3.5 Glue Block
 --------------
 
-The cells outside the units (1,017 in variant A and 2,845 in B, against 2,544
-and 2,634 at release 1.0) sit in the top module itself. Most are inverters and
-buffers on nets between units, the reset buffers and the OR of the busy bits of
-the units. They are laid out as one more block, ``mws_glue`` (``make pnr
-UNIT=mws_glue``), which ``syn/unit_netlist.py`` writes from the top module with
-the unit instances taken out. Every net bit that links a glue cell to a unit or
-to a port of the top becomes a port of the block, with the same port delays as
-a unit. The glue has no register, so its ports keep the ideal clock.
+The cells outside the units sit in the top module itself, 2,363 in variant A
+and 3,702 in B in the current netlists. The glue blocks of section 3.6 were
+laid out from the netlists of release 1.1, with 1,017 and 2,845 cells. Most
+are inverters and buffers on nets between units, the reset buffers and the OR
+of the busy bits of the units. They are laid out as one more block,
+``mws_glue`` (``make pnr UNIT=mws_glue``), which ``syn/unit_netlist.py`` writes
+from the top module with the unit instances taken out. Every net bit that
+links a glue cell to a unit or to a port of the top becomes a port of the
+block, with the same port delays as a unit. The glue has no register, so its
+ports keep the ideal clock.
 
 ``make equiv-glue`` proves the top module of the synthesized netlist equal to
 a top module that holds the 13 units, as black boxes compared at their pins,
@@ -241,19 +252,24 @@ the glue or if two net names would collide.
 
 The following two tables give the figures of each block with the
 constraints of section 3.2 and the hold margin of 20 ps. The netlist column
-gives the netlist that the block was laid out from. The blocks marked current
-were laid out from the netlists of section 2.2, with the units whose RTL
-changed among them (``mws_fetch``, ``mws_pool`` and ``mws_issue``) and the
-glue. The blocks marked release 1.0 keep their layouts of release 1.0, because
-their RTL did not change. Their modules in the current netlists differ from
-those of release 1.0 by a few cells (section 2.3), so these routed netlists
-were proved against the netlists of release 1.0 and not against the current
-ones.
+gives the netlist that the block was laid out from. The blocks marked current,
+``mws_fetch`` and ``mws_issue`` of both variants, were laid out from the
+netlists of section 2.2, because their RTL changed. The blocks marked release
+1.1 keep their layouts from the netlists of release 1.1, and those marked
+release 1.0 their layouts of release 1.0, because their RTL did not change
+since. Their modules in the current netlists differ from those that they were
+laid out from (section 2.3), and they were not laid out again, so their routed
+netlists were proved against the netlists of their own release and not
+against the current ones. This holds for the glue as well. The RTL of the top
+module did not change, but its cells outside the units did (section 2.3).
 
 Cells (without tap and fill cells), die, utilization and wall time are from
 ``make pnr`` on 2 threads (``PNR_CORES=2``). The current blocks were laid out
-one or two at a time on the 8-core machine beside other jobs, at a load
-average of 5 to 58, and those of release 1.0 four at a time. The slacks, the
+two at a time on the 8-core machine beside other jobs, at a load average of
+45 to 55, those of release 1.1 one or two at a time at a load average of 5 to
+58, and those of release 1.0 four at a time. The wall times of the current
+blocks are those of the flow's stages, without the 1.0 to 1.4 minutes in
+which ``syn/unit_netlist.py`` first reads the whole netlist. The slacks, the
 router DRC count and the routed nets are from ``make pnr-check``, and the
 proof of the routed netlist is from ``make equiv-pnr``. The wires between the
 blocks are not part of any figure here.
@@ -263,20 +279,20 @@ The following table gives the blocks of variant A (``VARIANT=a``).
 ===================  ======  ============  =====  ===========  =================  ================  ===  ================  ========  =============  =============
 Block                Cells   Die           Util.  Netlist      Setup WC, BC (ps)  Hold WC, BC (ps)  DRC  Nets routed       Wall      ``pnr-check``  ``equiv-pnr``
 ===================  ======  ============  =====  ===========  =================  ================  ===  ================  ========  =============  =============
-``mws_fetch``        10,464  56 x 56 um    47 %   current      +262.4, +719.3     +50.7, +18.8      0    10,837 of 10,837  1.3 min   pass           equal
-``mws_ibuffer``      40,926  97 x 97 um    58 %   current      +831.6, +991.3     +43.8, +16.7      0    41,156 of 41,156  4.6 min   pass           equal
-``mws_predicate``    32,835  99 x 99 um    45 %   current      +707.8, +932.6     +48.9, +15.1      0    33,060 of 33,060  7.6 min   pass           equal
-``mws_scoreboard``   76,430  154 x 154 um  40 %   current      +291.9, +718.6     +49.5, +18.7      0    77,772 of 77,772  7.7 min   pass           equal
-``mws_pool``         14,613  62 x 62 um    47 %   current      +804.1, +981.9     +48.0, +19.7      0    15,862 of 15,862  1.4 min   pass           equal
-``mws_issue``        33,147  89 x 89 um    48 %   current      +66.8, +605.3      +44.4, +16.3      0    39,284 of 39,284  2.0 min   pass           equal
-``mws_opc``          57,371  124 x 124 um  48 %   current      +482.2, +813.0     +41.5, +16.1      0    60,086 of 60,086  5.3 min   pass           equal
+``mws_fetch``        10,377  56 x 56 um    47 %   current      +298.1, +735.7     +45.4, +18.2      0    10,749 of 10,749  1.0 min   pass           equal
+``mws_ibuffer``      40,926  97 x 97 um    58 %   release 1.1  +831.6, +991.3     +43.8, +16.7      0    41,156 of 41,156  4.6 min   pass           equal
+``mws_predicate``    32,835  99 x 99 um    45 %   release 1.1  +707.8, +932.6     +48.9, +15.1      0    33,060 of 33,060  7.6 min   pass           equal
+``mws_scoreboard``   76,430  154 x 154 um  40 %   release 1.1  +291.9, +718.6     +49.5, +18.7      0    77,772 of 77,772  7.7 min   pass           equal
+``mws_pool``         14,613  62 x 62 um    47 %   release 1.1  +804.1, +981.9     +48.0, +19.7      0    15,862 of 15,862  1.4 min   pass           equal
+``mws_issue``        32,950  89 x 89 um    47 %   current      +22.6, +579.5      +46.3, +20.2      0    39,087 of 39,087  4.0 min   pass           equal
+``mws_opc``          57,371  124 x 124 um  48 %   release 1.1  +482.2, +813.0     +41.5, +16.1      0    60,086 of 60,086  5.3 min   pass           equal
 ``mws_rf``           30,840  316 x 300 um  44 %   release 1.0  +1355.4, +1710.6   +10.7, +11.1      0    41,098 of 41,098  18.4 min  pass           equal
 ``mws_dispatch``     46,888  162 x 162 um  22 %   release 1.0  +446.7, +811.2     +41.6, +13.9      0    54,288 of 54,288  7.8 min   pass           equal
 ``mws_writeback``    68,187  132 x 132 um  52 %   release 1.0  +930.7, +1037.4    +39.5, +16.2      0    69,906 of 69,906  5.0 min   pass           equal
-``mws_lifecycle``    26,167  84 x 84 um    50 %   current      +317.3, +742.5     +41.4, +14.1      0    27,847 of 27,847  3.1 min   pass           equal
-``mws_fault_queue``  2,606   28 x 28 um    57 %   current      +1497.9, +1780.4   +45.9, +19.3      0    2,662 of 2,662    2.6 min   pass           equal
-``mws_csr``          4,767   38 x 38 um    52 %   current      +716.6, +950.0     +51.1, +18.6      0    4,984 of 4,984    1.5 min   pass           equal
-``mws_glue``         1,216   25 x 25 um    22 %   current      +1063.1, +1109.2   +40.3, +20.6      0    1,770 of 1,770    0.8 min   pass           equal
+``mws_lifecycle``    26,167  84 x 84 um    50 %   release 1.1  +317.3, +742.5     +41.4, +14.1      0    27,847 of 27,847  3.1 min   pass           equal
+``mws_fault_queue``  2,606   28 x 28 um    57 %   release 1.1  +1497.9, +1780.4   +45.9, +19.3      0    2,662 of 2,662    2.6 min   pass           equal
+``mws_csr``          4,767   38 x 38 um    52 %   release 1.1  +716.6, +950.0     +51.1, +18.6      0    4,984 of 4,984    1.5 min   pass           equal
+``mws_glue``         1,216   25 x 25 um    22 %   release 1.1  +1063.1, +1109.2   +40.3, +20.6      0    1,770 of 1,770    0.8 min   pass           equal
 ===================  ======  ============  =====  ===========  =================  ================  ===  ================  ========  =============  =============
 
 The following table gives the blocks of variant B (``VARIANT=b``).
@@ -284,35 +300,37 @@ The following table gives the blocks of variant B (``VARIANT=b``).
 ===================  =======  ============  =====  ===========  =================  ================  ===  ==================  ========  =============  =============
 Block                Cells    Die           Util.  Netlist      Setup WC, BC (ps)  Hold WC, BC (ps)  DRC  Nets routed         Wall      ``pnr-check``  ``equiv-pnr``
 ===================  =======  ============  =====  ===========  =================  ================  ===  ==================  ========  =============  =============
-``mws_fetch``        10,170   57 x 57 um    47 %   current      +230.2, +700.4     +49.8, +17.5      0    10,621 of 10,621    1.0 min   pass           equal
-``mws_ibuffer``      42,292   98 x 98 um    57 %   current      +787.4, +974.2     +43.4, +17.0      0    42,531 of 42,531    3.2 min   pass           equal
+``mws_fetch``        10,234   57 x 57 um    47 %   current      +254.3, +710.5     +50.1, +19.3      0    10,686 of 10,686    1.0 min   pass           equal
+``mws_ibuffer``      42,292   98 x 98 um    57 %   release 1.1  +787.4, +974.2     +43.4, +17.0      0    42,531 of 42,531    3.2 min   pass           equal
 ``mws_predicate``    40,095   112 x 112 um  42 %   release 1.0  +422.6, +813.0     +48.6, +17.3      0    40,361 of 40,361    12.6 min  pass           equal
 ``mws_scoreboard``   76,686   155 x 155 um  41 %   release 1.0  +386.8, +776.6     +44.7, +17.9      0    78,198 of 78,198    12.3 min  pass           equal
-``mws_pool``         8,721    48 x 48 um    48 %   current      +801.5, +974.6     +51.9, +19.8      0    9,455 of 9,455      0.9 min   pass           equal
-``mws_issue``        25,352   79 x 79 um    46 %   current      +98.4, +637.2      +41.2, +18.2      0    30,999 of 30,999    1.5 min   pass           equal
+``mws_pool``         8,721    48 x 48 um    48 %   release 1.1  +801.5, +974.6     +51.9, +19.8      0    9,455 of 9,455      0.9 min   pass           equal
+``mws_issue``        25,258   79 x 79 um    45 %   current      +117.5, +643.2     +50.8, +19.3      0    30,905 of 30,905    1.5 min   pass           equal
 ``mws_opc``          135,864  202 x 202 um  45 %   release 1.0  +404.8, +758.8     +31.2, +17.1      0    141,318 of 141,318  27.8 min  pass           equal
-``mws_rf``           44,994   316 x 300 um  45 %   current      +1522.1, +1716.6   +2.8, +7.0        0    57,428 of 57,428    5.8 min   pass           equal
-``mws_dispatch``     75,099   201 x 201 um  22 %   current      +364.5, +768.5     +39.3, +15.7      0    89,145 of 89,145    7.2 min   pass           equal
+``mws_rf``           44,994   316 x 300 um  45 %   release 1.1  +1522.1, +1716.6   +2.8, +7.0        0    57,428 of 57,428    5.8 min   pass           equal
+``mws_dispatch``     75,099   201 x 201 um  22 %   release 1.1  +364.5, +768.5     +39.3, +15.7      0    89,145 of 89,145    7.2 min   pass           equal
 ``mws_writeback``    122,036  185 x 185 um  48 %   release 1.0  +891.7, +1038.4    +37.2, +18.5      0    124,339 of 124,339  26.4 min  pass           equal
-``mws_lifecycle``    26,894   84 x 84 um    50 %   current      +302.1, +733.3     +41.0, +16.5      0    28,623 of 28,623    8.9 min   pass           equal
-``mws_fault_queue``  2,601    28 x 28 um    57 %   current      +1507.2, +1781.8   +57.1, +19.8      0    2,657 of 2,657      1.2 min   pass           equal
-``mws_csr``          9,334    52 x 52 um    50 %   current      +711.9, +949.2     +48.7, +16.9      0    9,559 of 9,559      1.6 min   pass           equal
-``mws_glue``         2,900    41 x 41 um    17 %   current      +1063.6, +1109.0   +29.9, +17.3      0    4,122 of 4,122      1.3 min   pass           equal
+``mws_lifecycle``    26,894   84 x 84 um    50 %   release 1.1  +302.1, +733.3     +41.0, +16.5      0    28,623 of 28,623    8.9 min   pass           equal
+``mws_fault_queue``  2,601    28 x 28 um    57 %   release 1.1  +1507.2, +1781.8   +57.1, +19.8      0    2,657 of 2,657      1.2 min   pass           equal
+``mws_csr``          9,334    52 x 52 um    50 %   release 1.1  +711.9, +949.2     +48.7, +16.9      0    9,559 of 9,559      1.6 min   pass           equal
+``mws_glue``         2,900    41 x 41 um    17 %   release 1.1  +1063.6, +1109.0   +29.9, +17.3      0    4,122 of 4,122      1.3 min   pass           equal
 ===================  =======  ============  =====  ===========  =================  ================  ===  ==================  ========  =============  =============
 
-Every block of both variants reached the end of the flow and passes
-``make pnr-check`` and ``make equiv-pnr``, with no router DRC violation, every
-signal net routed and no negative setup or hold slack at WC and BC. Each
-current block was checked on its own (``make pnr-check UNIT=...``). The
-tightest setup slack is that of ``mws_issue`` (+66.8 ps in A, +98.4 ps in B
-at WC), on paths from the free flags of the collectors (``coll.free``) to the
-issue outputs (``issue.mask``). Each such path runs from a unit input to a
-unit output. The tightest hold slack is +2.8 ps, that of ``mws_rf`` of
-variant B at WC, on a path from a write data input (``rf.wr_data``) into a
-bank write register. The clock reaches that register 36 ps after the register
-from which the port delays count (section 3.2). Hold repair reached its
-margin before route there, with no buffer cap in the way. The register file
-rows use the macro placement of section 3.4.
+Every block of both variants reached the end of the flow and passed
+``make pnr-check`` and ``make equiv-pnr`` in the run that laid it out, with no
+router DRC violation, every signal net routed and no negative setup or hold
+slack at WC and BC. Each current block was checked and proved on its own
+(``make pnr-check UNIT=...``, ``make equiv-pnr UNIT=...``). The tightest setup
+slack is that of ``mws_issue`` (+22.6 ps in A, +117.5 ps in B at WC), on paths
+from the collector inputs (``coll.free`` in A, ``coll.holds_lsu`` in B) to the
+issue outputs (``issue.stall`` and ``issue.mask``). Each such path runs from a
+unit input to a unit output. The layouts of ``mws_issue`` of release 1.1 had
++66.8 ps (A) and +98.4 ps (B) there. The tightest hold slack is +2.8 ps, that
+of ``mws_rf`` of variant B at WC (release 1.1), on a path from a write data
+input (``rf.wr_data``) into a bank write register. The clock reaches that
+register 36 ps after the register from which the port delays count (section
+3.2). Hold repair reached its margin before route there, with no buffer cap in
+the way. The register file rows use the macro placement of section 3.4.
 
 3.7 Hold Margin
 ---------------
@@ -329,8 +347,8 @@ raised to 50 %. ``syn/config.mk`` sets it for these two units in both variants
 (``UNIT_HOLD_BUFFER_PERCENT_mws_ibuffer`` and
 ``UNIT_HOLD_BUFFER_PERCENT_mws_fault_queue``), and the flow runs it from
 ``syn/hold_repair.tcl`` through its hook after clock tree synthesis. The
-following table gives the runs of variant A on the current netlist, each
-checked with ``make pnr-check``.
+following table gives the runs of variant A on the netlist of release 1.1,
+each checked with ``make pnr-check``.
 
 ==================================  ===========================  ================  ==============
 Run (variant A)                     Hold buffers added           Hold WC, BC (ps)  ``pnr-check``
@@ -436,8 +454,8 @@ The following table gives the proofs of the netlists of section 2.2 on 2
 threads (``EQUIV_THREADS=2``), with a budget of 5,400 s wall given on the
 command line (``EQUIV_BUDGET=5400``) against the default of 3,600 s, because
 the machine was shared with layout runs and simulations at a load average of
-5 to 58. Both proofs ended within the default budget. They ran one after the
-other.
+40 to 55. Both proofs ended within the default budget. The proof of variant B
+was started 11 minutes after that of variant A.
 
 ==========================  ================  ================
 Proof (``make equiv-rtl``)  Variant A         Variant B
@@ -445,7 +463,7 @@ Proof (``make equiv-rtl``)  Variant A         Variant B
 Result                      equivalent        equivalent
 Output bits compared        3,372 of 3,372    5,000 of 5,000
 Macro pins compared         18,688 of 18,688  18,688 of 18,688
-CPU time, wall time         1,695 s, 1,298 s  1,871 s, 2,179 s
+CPU time, wall time         662 s, 870 s      933 s, 673 s
 ==========================  ================  ================
 
 6.2 Glue Block
@@ -459,10 +477,10 @@ table gives the proofs on the netlists of section 2.2.
 Proof (``make equiv-glue``)   Variant A           Variant B
 ============================  ==================  ==================
 Result                        equivalent          equivalent
-Glue cells                    1,017               2,845
+Glue cells                    2,363               3,702
 Output bits compared          3,372 of 3,372      5,000 of 5,000
 Unit input pins compared      38,711 of 38,711    52,613 of 52,613
-Wall time                     6 s                 7 s
+Wall time                     6 s                 5 s
 ============================  ==================  ==================
 
 6.3 Routed Netlists
@@ -472,10 +490,24 @@ Wall time                     6 s                 7 s
 equal to the module of that unit in the synthesized netlist, and the routed
 glue equal to the glue block, register by register, with the register file
 macros compared at their pins. Every block of both variants is equal to the
-module that it was laid out from (section 3.6). With ``make equiv-rtl`` and
-``make equiv-glue`` this proves the chain from the current RTL to the routed
-blocks marked current, link by link. For the blocks that keep their layouts of
-release 1.0, the chain runs through the netlists of release 1.0 instead.
+module that it was laid out from (section 3.6). The following table gives the
+proofs of the blocks marked current, each of them equivalent, on 2 threads.
+
+===================================  ==========  ==========
+Proof (``make equiv-pnr UNIT=...``)  Variant A   Variant B
+===================================  ==========  ==========
+``mws_fetch``, output bits compared  275 of 275  275 of 275
+``mws_fetch``, CPU time, wall time   3 s, 7 s    4 s, 8 s
+``mws_issue``, output bits compared  223 of 223  384 of 384
+``mws_issue``, CPU time, wall time   17 s, 30 s  5 s, 11 s
+===================================  ==========  ==========
+
+With ``make equiv-rtl`` and ``make equiv-glue`` these proofs close the chain
+from the current RTL to the routed fetch and issue units of both variants,
+link by link. The blocks that keep their layouts of release 1.1 or 1.0 were
+proved against the netlists of their own release, so their chain runs through
+those netlists and the RTL of that release. No proof links them to the current
+netlists, because they were not laid out again.
 
 Each proof of ``make equiv-rtl``, ``make equiv-glue`` and ``make equiv-pnr``
 is judged on its report (``tools/equiv_report.py``) as well as on its exit.
@@ -498,7 +530,8 @@ variant A was not proved, because its detailed route did not finish.
 turns the first AND2 cell of a copy of one synthesized module into an OR2
 cell, a deliberate test bug on a copy, and proves the copy against the
 unchanged module. The target fails unless the proof finds a difference. The
-following table gives the runs on the netlist of variant A.
+following table gives the runs on the netlist of variant A of release 1.1,
+which were not made again on the current netlists.
 
 ==============================================================  ================================================
 Run                                                             Outcome
@@ -529,14 +562,16 @@ passes when all of the following hold:
 
 The netlists of section 2.2, with the 13 units of the core kept as modules,
 were run on the same RTL. The following table gives the figures. Both variants
-pass both seeds, and the figures equal those of the netlists of release 1.0.
+pass both seeds, the two seeds taking 72 s (A) and 104 s (B) wall. The
+figures equal those of the netlists of release 1.1, except the known RTL bits
+of seed 2 in variant A (479,054 against 478,798).
 
 ==================================================  ===================  =======================
 Run (``make gls``)                                  Variant A            Variant B
 ==================================================  ===================  =======================
 Result, seeds 1 and 2                               pass and pass        pass and pass
 Cycles compared, seeds 1 and 2                      227 and 233          288 and 283
-Known RTL output bits compared, seeds 1 and 2       463,039 and 478,798  1,204,176 and 1,014,824
+Known RTL output bits compared, seeds 1 and 2       463,039 and 479,054  1,204,176 and 1,014,824
 Netlist output bits unknown before the first clock  3,329 of 3,372       4,956 of 5,000
 Control outputs known at the end of reset           11 of 11             11 of 11
 ==================================================  ===================  =======================
@@ -559,6 +594,13 @@ the whole block and its GDS                 the timing between the units rests o
 Whole layout of variant A to the end        Detailed route did not close (section 4)
 Whole layout of variant B                   Laid out unit by unit only (section 4)
 Proof of a whole routed netlist             No whole layout finished detailed route
-Layout of the blocks marked release 1.0     Their RTL did not change, so they keep the
-(section 3.6) from the current netlists     layouts of release 1.0
+Layout of the blocks marked release 1.1     Their RTL did not change, so they keep their
+and 1.0 (section 3.6), the glue among       earlier layouts, although their modules
+them, from the current netlists, and a      differ from those they were laid out from
+proof of those routed blocks against the    (section 2.3)
+current netlists
+``make equiv-planted`` on the current       Run on the netlists of release 1.1 only
+netlists                                    (section 6.4)
+Runs of section 3.7 on the current          The instruction buffer and fault queue were
+netlists                                    not laid out again
 ==========================================  ==============================================
