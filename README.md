@@ -195,17 +195,19 @@ test, was 11,861 cycles in `starvation_intermittent` and 7,357 cycles in
 `perf_conv32` (variant A). These are late launches waiting for active warps
 to leave, and every aged candidate took the first free slot.
 
-The synthesis, layout, equivalence and netlist simulation figures below were
-taken on the RTL of this release. The following table summarizes synthesis at
-the ASAP7 slow corner for the 3.0 ns clock.
+The synthesis, equivalence and netlist simulation figures below were taken on
+the RTL of this tree, that of release 1.1 with the later park order of the
+fetch unit and load tag reservation by scheduler of the issue unit. The layout
+row says which blocks were laid out from it. The following table summarizes
+synthesis at the ASAP7 slow corner for the 3.0 ns clock.
 
 | Figure (`make synth`)                          | Variant A   | Variant B   |
 |------------------------------------------------|-------------|-------------|
-| Cells, macros included                         | 304,692     | 431,849     |
-| Flip-flops                                     | 46,494      | 62,180      |
-| Area, of which 35,224 um2 register file macros | 76,551 um2  | 94,931 um2  |
-| Period by the layout estimate of synthesis     | 1,520 ps    | 1,590 ps    |
-| Worst slack, path report before buffering      | +718.5 ps   | +672.9 ps   |
+| Cells, macros included                         | 304,265     | 438,792     |
+| Flip-flops                                     | 46,495      | 62,181      |
+| Area, of which 35,224 um2 register file macros | 76,379 um2  | 96,126 um2  |
+| Period by the layout estimate of synthesis     | 1,455 ps    | 1,534 ps    |
+| Worst slack, path report before buffering      | +699.1 ps   | +635.7 ps   |
 
 The following table summarizes the other checks. The Synthesis and Layout
 Report gives the figures of each unit and block, and the Verification Plan
@@ -213,20 +215,21 @@ gives those of the tests, coverage and mutants.
 
 | Check (target)                      | Result                                                                                                  |
 |-------------------------------------|---------------------------------------------------------------------------------------------------------|
-| Layout (`make pnr`, `make pnr-check`) | Laid out unit by unit, the 13 units and the glue between them in each variant, 28 blocks. 21 blocks were laid out again from the netlists of this release, among them every unit whose RTL changed (`mws_fetch`, `mws_pool`, `mws_issue`) and the glue in both variants, each at the 20 ps hold margin of `syn/config.mk`. Each passes every sign-off check, with no router DRC violation, every signal net routed and no negative setup or hold slack at WC and BC. Tightest setup slack +66.8 ps (A) and +98.4 ps (B) at WC, in `mws_issue`, tightest hold slack +2.8 ps (`mws_rf` of B, WC). The other 7 (`mws_rf`, `mws_dispatch`, `mws_writeback` of A, `mws_predicate`, `mws_scoreboard`, `mws_opc`, `mws_writeback` of B), whose RTL did not change, keep their release 1.0 layouts |
-| Equivalence (`make equiv-rtl`, `make equiv-glue`, `make equiv-pnr`) | Both synthesized netlists equivalent to the RTL (every output bit and all 18,688 macro pins compared), both top modules equal to their glue and units, and the 21 blocks laid out again equal to their synthesized modules. The 7 release 1.0 layouts were proved against the release 1.0 netlists only (Synthesis and Layout Report, section 8). `make equiv-planted` shows a counterexample for a planted fault in a unit and in the glue |
-| Netlist simulation (`make gls`)     | `smoke` seeds 1 and 2 pass in both variants, with all 11 control outputs known at the end of reset       |
+| Layout (`make pnr`, `make pnr-check`) | Laid out unit by unit, the 13 units and the glue between them in each variant, 28 blocks, each at the 20 ps hold margin of `syn/config.mk`. `mws_fetch` and `mws_issue` of both variants, whose RTL changed after release 1.1, were laid out again from the current netlists. The other 24 keep their layouts from the netlists of release 1.1 (17, the glue among them) or release 1.0 (7: `mws_rf`, `mws_dispatch`, `mws_writeback` of A, `mws_predicate`, `mws_scoreboard`, `mws_opc`, `mws_writeback` of B). Each block passes every sign-off check, with no router DRC violation, every signal net routed and no negative setup or hold slack at WC and BC. Tightest setup slack +22.6 ps (A) and +117.5 ps (B) at WC, in `mws_issue`, tightest hold slack +2.8 ps (`mws_rf` of B, WC, laid out at release 1.1) |
+| Equivalence (`make equiv-rtl`, `make equiv-glue`, `make equiv-pnr`) | Both synthesized netlists equivalent to the RTL (every output bit and all 18,688 macro pins compared), both top modules equal to their glue and units, and the 4 blocks laid out again equal to their new modules. The other 24 routed blocks were proved only against the netlists of release 1.1 or 1.0 that they were laid out from (Synthesis and Layout Report, section 6.3). `make equiv-planted` showed a counterexample for a planted fault in a unit and in the glue, on the netlist of release 1.1 |
+| Netlist simulation (`make gls`)     | `smoke` seeds 1 and 2 pass on the synthesized netlists of both variants, with all 11 control outputs known at the end of reset |
 | Coverage (`make coverage`)          | 100 % of lines (1450 of 1450) and branches (494 of 494), both variants merged, with the exclusions whose reasons are in `dv/coverage/exclusions.txt`, and every cover point of the Verification Plan |
 | Formal (`make formal`)              | Every proof passes with its covers: the collectors by PDR (and a bounded check to depth 24), the write arbiter at 8 entries by PDR, and the load tag table (32 tags), the result buffers (both variants' sizes) and the fault queue (8 records) by k-induction |
 | Mutants (`make mutants`)            | Of 30 rows (15 in control logic, 15 in data), 23 killed, five proved equivalent (`make mutants-prove`) and two waived with their reasons in `dv/mutants/waivers.txt` |
 
 ## Not run
 
-Synthesis, layout, equivalence and netlist simulation are not part of CI. For
-this release they were run with the make targets above on the release RTL.
-The following were not run or made:
+Synthesis, layout, equivalence and netlist simulation are not part of CI. They
+were run with the make targets above on the RTL of this tree, apart from the
+earlier layouts that the layout row names. The following were not run or made:
 
-- A layout of the 7 blocks above from the netlists of this release, and so a proof of those 7 routed blocks against them. Their RTL is unchanged, but synthesis of the whole variant changed their modules slightly.
+- A layout of the 24 blocks other than `mws_fetch` and `mws_issue` from the current netlists, and so a proof of those routed blocks against them. Their RTL did not change after release 1.1 (7 of them after release 1.0), but synthesis of the whole variant changed each of their modules by 1 to 5,732 cells, and the glue from 1,017 to 2,363 cells (A) and from 2,845 to 3,702 (B).
+- `make equiv-planted` on the current netlists, which was run on those of release 1.1 only.
 - A layout of the whole block in either variant, with the wires between the units, a floorplan and a GDS of the whole block.
 - A proof or simulation of a whole routed netlist, since there is none.
 - A planted fault in the whole netlist shown by `make equiv-rtl` (an earlier try ended without an answer after 1,200 s).
