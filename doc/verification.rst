@@ -1295,78 +1295,70 @@ target is missed.
 ==========
 
 The figures below were measured by ``make test`` on the simulator, seed 1
-unless stated, in one run of ``.ci/run`` on a clean clone of the release 1.1
-tree with an empty home folder. The run passed in 33 min 50 s on 8 cores
-shared with layout runs, at a load average of about 50. ``make test`` passed
-301 runs of both blocks and the joint tests, and the four failing runs,
-``elided_two_writes`` in both variants at seeds 1 and 4, are on the
-known-issues list. The following table gives the performance figures.
+unless stated, in one run of ``.ci/run`` on a clean clone of the release 1.2
+tree with an empty home folder. The run passed in 17 min 25 s on 8 cores
+shared with synthesis and layout runs. ``make test`` passed 313 runs of both
+blocks, the unit testbenches and the joint tests among them, and the four
+failing runs, ``elided_two_writes`` in both variants at seeds 1 and 4, were
+reported as known, each with its situation check as its sole failure. The
+following table gives the performance figures.
 
 =========================  ===========  ================  ================
 Test                       Target       Variant A         Variant B
 =========================  ===========  ================  ================
-``perf_conv8``             0.9 / 1.7    0.953             1.706
-``perf_conv16``            0.9 / 1.7    0.967             1.795
-``perf_conv32``            0.9 / 1.7    0.949             1.760
-``perf_random_mix``        8 % maximum  1.3 to 1.5 %      0.7 to 1.5 %
+``perf_conv8``             0.9 / 1.7    0.953             1.708
+``perf_conv16``            0.9 / 1.7    0.954             1.786
+``perf_conv32``            0.9 / 1.7    0.964             1.739
+``perf_random_mix``        8 % maximum  1.2 to 1.5 %      0.7 to 1.5 %
                                         (seeds 1 to 4)    (seeds 1 to 4)
-``random_loads``           85 %         91.2 to 91.5 %    85.3 to 85.6 %
+``random_loads``           85 %         91.2 to 91.4 %    85.4 to 85.5 %
                                         (seeds 1, 2)      (seeds 1, 2)
-``joint_loads``            85 %         91.2 to 91.5 %    85.3 to 85.6 %
+``joint_loads``            85 %         91.2 to 91.4 %    85.4 to 85.5 %
                                         (seeds 1, 2)      (seeds 1, 2)
 =========================  ===========  ================  ================
 
 The following table gives the bound figures of the stress tests, from the
-``POOL`` and ``PERF`` lines of the same run. The ALU wait is the longest
-dependency-ready wait of an ALU or compare head in a window with no pipe
-saturated, against the bound of 16 cycles. The candidate wait is the longest
-time a warp spent as a promotion candidate, whose bound section 9.4 of the
-Interface Specification counts in cycles with a free slot.
+``POOL``, ``FETCH`` and ``PERF`` lines of the same run. The ALU wait is the
+longest dependency-ready wait of an ALU or compare head in a window with no
+pipe saturated, against the bound of 16 cycles. The place wait is the longest
+wait over 16 cycles that only the place limits exempt (section 5.4). The
+candidate wait is the longest time a warp spent as a promotion candidate,
+whose bound section 9.4 of the Interface Specification counts in cycles with a
+free slot.
 
-===================  ===============================  ============  ============
-Test                 Figure                           Variant A     Variant B
-===================  ===============================  ============  ============
-``quota_cap``        Longest ALU wait                 12            9
-``quota_cap``        Most collectors of a scheduler   3             3, 3
-                     with SFU or LSU work
-``random_stress``    Longest ALU wait (seeds 1 to 4)  10 to 12      9 to 11
-``random_stress``    Longest run with all 32 tags in  124 to 224    99 to 194
-                     use (seeds 1 to 4)
-``release_wake``     Judged wakes within a cycle of   5             15
-                     a barrier release
-Every test           Longest candidate wait           11,861        3,040
-===================  ===============================  ============  ============
+=======================  ===============================  ============  ============
+Test                     Figure                           Variant A     Variant B
+=======================  ===============================  ============  ============
+``quota_cap``            Longest ALU wait                 12            9
+``quota_cap``            Most collectors of a scheduler   3             3, 3
+                         with SFU or LSU work
+``random_stress``        Longest ALU wait (seeds 1 to 4)  11 to 13      9 to 11
+``random_stress``        Longest run with all 32 tags in  139 to 224    122 to 202
+                         use (seeds 1 to 4)
+``release_wake``         Judged wakes within a cycle of   10            10
+                         a barrier release
+``sfu_slow``             Longest place wait (seeds 1, 2)  67 to 68      134 to 138
+``lsu_place_barrier``    Longest place wait (seeds 1, 2)  17            17
+``cap_load_share``       Longest place wait               18
+``fetch_saturation``     Largest ALU transfer gap of a    14            33 to 36
+                         warp, bound 63 (seeds 1, 2)
+Every test               Longest candidate wait           14,303        3,059
+=======================  ===============================  ============  ============
 
-The longest candidate waits of variant A, 11,861 cycles in
-``starvation_intermittent`` and 7,357 cycles in ``perf_conv32``, belong to
-warps launched late, which wait for active warps to leave. In those runs every
-cycle with a free slot and an aged candidate went to the overdue candidate, so
-no rule for the freed slots can shorten these waits.
+The longest candidate waits of variant A, 14,303 cycles in
+``fetch_saturation``, 11,815 cycles in ``starvation_intermittent`` and 7,131
+cycles in ``perf_conv32``, belong to warps launched late, which wait for
+active warps to leave. In those runs every cycle with a free slot and an aged
+candidate went to the overdue candidate, so no rule for the freed slots can
+shorten these waits.
 
-In the same run ``make coverage`` reached 1450 of 1450 lines and 494 of 494
+In the same run ``make coverage`` reached 1455 of 1455 lines and 496 of 496
 branches of the core's RTL, both variants merged, with the exclusions of
 ``dv/coverage/exclusions.txt``, and hit every cover point of section 6 (the
-coverage runs of ``elided_two_writes`` failed as listed). ``make formal``
-passed all 20 tasks of both blocks, and ``make mutants`` killed every row of
-the core but the 7 survivors answered as section 8.1 gives.
-
-The test, coverage and mutant scripts were rewritten after these results were
-taken, to share one unit testbench finder and to take the line and cover point
-counts from the annotation of ``verilator_coverage``. Run again after that
-change, ``make test``, ``make coverage`` and ``make mutants`` gave the same
-result for every test, the same line, branch and cover point counts and the
-same status for every mutant row.
-
-The scripts were later cut from 1,788 to 1,610 lines of Python. The coverage
-report (287 to 216 lines) now takes the line counts from the lcov file that
-``verilator_coverage`` writes, and the arms and cover points from the merged
-data. On the data of one ``make coverage`` run the old and the new report
-wrote the same summary, line for line: 1428 of 1430 lines, 484 of 485 branches
-and every cover point of the plan hit. The mutant draw (484 to 377 lines) was
-run old and new on copies of the RTL of each of its three draws
-(``make mutants-draw``), and both give the committed rows from the committed
-seed, except the tests of m015, m031 and m032, which were chosen by hand after
-their draws.
+coverage runs of ``elided_two_writes`` were reported as known).
+``make formal`` passed all 20 tasks of both blocks, and ``make mutants``
+killed every row of the core but the 7 survivors answered as section 8.1
+gives, and every row of the LSU but its 3 rows proved equivalent.
 
 8.1 Mutants
 -----------

@@ -150,17 +150,9 @@ top module (`mws_lsu_glue`).
 `make test ONLY='regex' VARIANT=a` runs the tests whose names match, in one
 variant, and `TEST_JOBS=2` limits the parallel runs. The targets from `synth`
 on take `VARIANT=a` or `VARIANT=b`, and `pnr` needs the netlist that
-`make synth` wrote for the same variant. On the tree of release 1.1, in a
-clean clone with an empty home folder, `.ci/run` passed in 33 min 50 s on 8
-cores that it shared with layout runs (load average about 50): lint and
-elaboration in under a minute, `make test` of both blocks and the joint tests
-in 17.5 minutes, `make coverage` with `make formal` beside it in 7 minutes and
-`make mutants` of both blocks in 8.5 minutes. After that run the documents,
-the output capture of the test runner and two shared helpers (a testbench
-package class and an LSU checker package) changed. `make mutants` was run
-again after the change of the test runner, and `make test BLOCK=lsu`, the
-joint tests, the core tests that use the testbench helper and two LSU mutant
-rows after the helpers.
+`make synth` wrote for the same variant. On the tree of release 1.2, in a
+clean clone with an empty home folder, `.ci/run` passed in 17 min 25 s on 8
+cores that it shared with synthesis and layout runs.
 
 ## Measured results
 
@@ -169,12 +161,12 @@ measured by `make test` on the simulator (seed 1 unless stated).
 
 | Figure (test)                                                 | Target      | Variant A      | Variant B          |
 |---------------------------------------------------------------|-------------|----------------|--------------------|
-| Convolution, 8 warps resident (`perf_conv8`)                  | 0.9 / 1.7   | 0.953 IPC      | 1.706 IPC          |
-| Convolution, 16 warps (`perf_conv16`)                         | 0.9 / 1.7   | 0.967 IPC      | 1.795 IPC          |
-| Convolution, 32 warps (`perf_conv32`)                         | 0.9 / 1.7   | 0.949 IPC      | 1.760 IPC          |
-| ALU busy, 24 warps, 300-cycle loads (`random_loads`, 2 seeds) | 85 %        | 91.2 to 91.5 % | 85.3 to 85.6 %     |
-| The same with Malvasia-LSU and AXI memory (`joint_loads`, 2 seeds) | 85 %   | 91.2 to 91.5 % | 85.3 to 85.6 %     |
-| Bank-conflict stall, random mix (`perf_random_mix`, 4 seeds)  | 8 % maximum | 1.3 to 1.5 %   | 0.7 to 1.5 %       |
+| Convolution, 8 warps resident (`perf_conv8`)                  | 0.9 / 1.7   | 0.953 IPC      | 1.708 IPC          |
+| Convolution, 16 warps (`perf_conv16`)                         | 0.9 / 1.7   | 0.954 IPC      | 1.786 IPC          |
+| Convolution, 32 warps (`perf_conv32`)                         | 0.9 / 1.7   | 0.964 IPC      | 1.739 IPC          |
+| ALU busy, 24 warps, 300-cycle loads (`random_loads`, 2 seeds) | 85 %        | 91.2 to 91.4 % | 85.4 to 85.5 %     |
+| The same with Malvasia-LSU and AXI memory (`joint_loads`, 2 seeds) | 85 %   | 91.2 to 91.4 % | 85.4 to 85.5 %     |
+| Bank-conflict stall, random mix (`perf_random_mix`, 4 seeds)  | 8 % maximum | 1.2 to 1.5 %   | 0.7 to 1.5 %       |
 | Wake to eligible, slot free (wake-bound checker)              | 4 cycles    | checked        | checked            |
 
 ALU busy in variant B is the mean of its two ALU ports. The convolution kernel
@@ -187,9 +179,10 @@ describes both programs.
 In `joint_loads` every load took 300 cycles from request transfer to response
 transfer at the LSU port, with an AXI latency of 294 cycles from AR to R. The
 longest wait of a promotion candidate, which `make test` prints for every
-test, was 11,861 cycles in `starvation_intermittent` and 7,357 cycles in
-`perf_conv32` (variant A). These are late launches waiting for active warps
-to leave, and every aged candidate took the first free slot.
+test, was 14,303 cycles in `fetch_saturation`, 11,815 cycles in
+`starvation_intermittent` and 7,131 cycles in `perf_conv32` (variant A). These
+are late launches waiting for active warps to leave, and every aged candidate
+took the first free slot.
 
 The synthesis, equivalence and netlist simulation figures below were taken on
 the RTL of this tree, that of release 1.1 with the later park order of the
@@ -214,7 +207,7 @@ gives those of the tests, coverage and mutants.
 | Layout (`make pnr`, `make pnr-check`) | Laid out unit by unit, the 13 units and the glue between them in each variant, 28 blocks, each at the 20 ps hold margin of `syn/config.mk`. `mws_fetch` and `mws_issue` of both variants, whose RTL changed after release 1.1, were laid out again from the current netlists. The other 24 keep their layouts from the netlists of release 1.1 (17, the glue among them) or release 1.0 (7: `mws_rf`, `mws_dispatch`, `mws_writeback` of A, `mws_predicate`, `mws_scoreboard`, `mws_opc`, `mws_writeback` of B). Each block passes every sign-off check, with no router DRC violation, every signal net routed and no negative setup or hold slack at WC and BC. Tightest setup slack +22.6 ps (A) and +117.5 ps (B) at WC, in `mws_issue`, tightest hold slack +2.8 ps (`mws_rf` of B, WC, laid out at release 1.1) |
 | Equivalence (`make equiv-rtl`, `make equiv-glue`, `make equiv-pnr`) | Both synthesized netlists equivalent to the RTL (every output bit and all 18,688 macro pins compared), both top modules equal to their glue and units, and the 4 blocks laid out again equal to their new modules. The other 24 routed blocks were proved only against the netlists of release 1.1 or 1.0 that they were laid out from (Synthesis and Layout Report, section 6.3). `make equiv-planted` showed a counterexample for a planted fault in a unit and in the glue, on the netlist of release 1.1 |
 | Netlist simulation (`make gls`)     | `smoke` seeds 1 and 2 pass on the synthesized netlists of both variants, with all 11 control outputs known at the end of reset |
-| Coverage (`make coverage`)          | 100 % of lines (1450 of 1450) and branches (494 of 494), both variants merged, with the exclusions whose reasons are in `dv/coverage/exclusions.txt`, and every cover point of the Verification Plan |
+| Coverage (`make coverage`)          | 100 % of lines (1455 of 1455) and branches (496 of 496), both variants merged, with the exclusions whose reasons are in `dv/coverage/exclusions.txt`, and every cover point of the Verification Plan |
 | Formal (`make formal`)              | Every proof passes with its covers: the collectors by PDR (and a bounded check to depth 24), the write arbiter at 8 entries by PDR, and the load tag table (32 tags), the result buffers (both variants' sizes) and the fault queue (8 records) by k-induction |
 | Mutants (`make mutants`)            | Of 32 rows (16 in control logic, 16 in data), 25 killed, five proved equivalent (`make mutants-prove`) and two waived with their reasons in `dv/mutants/waivers.txt` |
 
@@ -238,9 +231,9 @@ The failing tests stay in the suite and are listed in `dv/known_issues.txt`.
 - `elided_two_writes` (both variants, seeds 1 and 4) fails its own situation check and no check of the design. With the overdue candidate promoted first, a wake judged from a restarting write while an aged candidate waits needs two slots freed in one cycle, and its program no longer reaches that. Two rewritten programs did not reach it either. The list excuses these four runs only while the situation check is their sole failure, so a failure of any design check in them fails `make test` and CI.
 - Review case S30: the 4-cycle wake bound does not count a slot that the overdue candidate takes as free for the woken warp (Malvasia-WS Interface Specification, section 9.4), so a woken warp can wait longer than 4 cycles while single slots free and aged candidates wait. This is narrower than the requirement's wording, and it is what bounds the wait of aged candidates.
 - Review case S28: a warp without an instruction buffer head is restarted as a wake candidate by each of its load or SFU writes, because the pool cannot tell which result its head reads. Its 4-cycle wake bound therefore runs from its last write before the head arrives (section 9.4), not from the write its head reads, and a wake candidate that entered between the two writes can take a freed slot first (`release_restart_order`, variant A, seed 2).
-- The 16-cycle issue bound of section 9.4 is exempt in every cycle in which no collector of the warp's scheduler is free or the place limits leave no place of its pipe. Places turn over in 4 cycles or more, so warps that need them can wait longer than 16 cycles: up to 17 in `cap_load_share` (variant A) and `lsu_place_barrier`, and up to 138 cycles in `sfu_slow` (variant B), where 16 warps share an SFU that answers after 40 cycles. Such waits are bounded by the ready-cycle bound instead, which counts only the cycles in which the warp is ready in every respect and has no exemption.
+- The 16-cycle issue bound of section 9.4 is exempt in every cycle in which no collector of the warp's scheduler is free or the place limits leave no place of its pipe. Places turn over in 4 cycles or more, so warps that need them can wait longer than 16 cycles: up to 18 in `cap_load_share` (variant A), 17 in `lsu_place_barrier` and 138 in `sfu_slow` (variant B), where 16 warps share an SFU that answers after 40 cycles. Such waits are bounded by the ready-cycle bound instead, which counts only the cycles in which the warp is ready in every respect and has no exemption.
 - `lsu_place_barrier` checks that its situation is reached by counting waits longer than 16 cycles that only the place limits exempt, and the longest is 17 cycles. A change of timing elsewhere can make the test miss its situation and fail, although the design is right.
-- The bound on the wait of a promotion candidate is counted in cycles with a free slot of its scheduler, not in cycles. Launch candidates still wait up to 11,861 cycles (`starvation_intermittent`, A) while the active warps keep their slots. Every warp completes once the warps ahead of it leave.
+- The bound on the wait of a promotion candidate is counted in cycles with a free slot of its scheduler, not in cycles. Launch candidates still wait up to 14,303 cycles (`fetch_saturation`, A) while the active warps keep their slots. Every warp completes once the warps ahead of it leave.
 - The write bound of the result buffers (section 13) is proved only at 8 entries. At the sizes of the variants the proofs did not close, and the bound is checked by assertion in simulation.
 - Timing: `make synth` meets 3.0 ns at its default speed goal. At the balanced goal, run on the RTL of release 1.0 only, the path report before buffering failed by 411.0 ps (A) and 220.4 ps (B), on the outcome of the select loop loaded in the selection cycle by the scoreboard, lifecycle, instruction buffer, load tag and fetch units.
 - Layout: the units and the glue are laid out each on its own (`make pnr-units`), but the wires between them, a floorplan of the whole block and its GDS have not been made, so the setup timing between the units rests on the synthesis estimate. The port delays give each unit-to-unit wire its hold budget. Variant A did not close when laid out whole (RTL before release 1.0), and variant B has not been laid out whole.
