@@ -185,10 +185,9 @@ are late launches waiting for active warps to leave, and every aged candidate
 took the first free slot.
 
 The synthesis, equivalence and netlist simulation figures below were taken on
-the RTL of this tree, that of release 1.1 with the later park order of the
-fetch unit and load tag reservation by scheduler of the issue unit. The layout
-row says which blocks were laid out from it. The following table summarizes
-synthesis at the ASAP7 slow corner for the 3.0 ns clock.
+the RTL of release 1.2. The layout row says which blocks were laid out from
+it. The following table summarizes synthesis at the ASAP7 slow corner for the
+3.0 ns clock.
 
 | Figure (`make synth`)                          | Variant A   | Variant B   |
 |------------------------------------------------|-------------|-------------|
