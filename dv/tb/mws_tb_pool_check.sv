@@ -200,11 +200,12 @@ module mws_tb_pool_check
   int unsigned release_size    [NUM_SCHED];
 
   // Fetch shadow: the PC register moves only when a response is written into
-  // the buffer, so the buffer is empty while it equals the head PC. Which
-  // parked response is written first, and when a stopped warp's parked
-  // response is discarded, are not specified, so the shadow keeps every view
-  // of the park slots that the ports allow. A view also holds the responses
-  // it has written that not all views have, with the cycles of the write.
+  // the buffer, so the buffer is empty while it equals the head PC. The
+  // shadow keeps the park slots as a set without their fill order, and the
+  // ports do not show when a stopped warp's parked response is discarded, so
+  // it keeps every view of the park slots that the ports allow. A view also
+  // holds the responses it has written that not all views have, with the
+  // cycles of the write. The order monitor judges the park order.
   int unsigned        fetch_pc     [NUM_WARPS];
   int unsigned        request_addr [NUM_WARPS];
   bit                 response_due [NUM_WARPS];
