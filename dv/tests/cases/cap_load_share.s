@@ -8,7 +8,7 @@
 ; places. The cap of three then leaves one LSU place, and slots 1 to 7 issue
 ; independent loads through it while a fourth collector stays free. Tags never
 ; run out and the LSU is always ready, so only the cap of three exempts a load
-; that waits, and load warps wait up to 18 cycles.
+; that waits.
 .knob sfu_req_ready_pct=3
 .knob lsu_latency_min=2
 .knob lsu_latency_max=6
