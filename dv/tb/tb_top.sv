@@ -276,6 +276,15 @@ module tb
     $display("ERROR tb: %s at cycle %0d", message, cycle);
   endfunction
 
+  // A bound that a test judges among its situation checks. It fails the run
+  // as a design check, so a known-issue entry can never excuse it.
+  int tb_bound_errors;
+
+  function automatic void tb_bound_fail(string message);
+    tb_bound_errors++;
+    tb_fail(message);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
@@ -969,7 +978,7 @@ module tb
       gaps = {gaps, $sformatf(" %0d:%0d", w, fetch_largest_gap[w])};
       if (fetch_largest_gap[w] > largest) largest = fetch_largest_gap[w];
       if (fetch_largest_gap[w] > FETCH_GAP_BOUND)
-        tb_fail($sformatf("warp %0d waited %0d cycles between ALU transfers up to cycle %0d, bound %0d",
+        tb_bound_fail($sformatf("warp %0d waited %0d cycles between ALU transfers up to cycle %0d, bound %0d",
                           w, fetch_largest_gap[w], fetch_gap_end[w], FETCH_GAP_BOUND));
     end
 
@@ -2090,7 +2099,7 @@ module tb
         if (u_pool_check.full_load_waits == 0)
           tb_fail("no load warp at the top wait count saw another warp take a tag");
         if (u_pool_check.most_full_takes > ACTIVE_SLOTS - 1)
-          tb_fail($sformatf("%0d tags taken by other warps while a load warp waited at the top count",
+          tb_bound_fail($sformatf("%0d tags taken by other warps while a load warp waited at the top count",
                             u_pool_check.most_full_takes));
       end
       "random_stress": begin
@@ -2200,9 +2209,9 @@ module tb
     u_meet_monitor.report();
     u_order_monitor.report();
     u_status_monitor.report();
-    scenario_errors = tb_errors;
+    scenario_errors = tb_errors - tb_bound_errors;
     check_scenario();
-    scenario_errors = tb_errors - scenario_errors;
+    scenario_errors = tb_errors - tb_bound_errors - scenario_errors;
 
     model_errors = mws_model_final();
     total = tb_errors + trace_errors + port_errors + protocol_errors + invariant_errors +
