@@ -69,6 +69,7 @@ def simulate(entry, binary, folder, timeout, known):
     command = [binary, f"+test={test}", f"+seed={seed}", f"+verilator+coverage+file+{stem}.dat"]
     if variant != "lsu":
         command.append("+cases=dv/tests/cases")
+    command += [flag for flag in flags if flag.startswith("+")]
     if "random_state" in flags:
         command += ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     code, elapsed, text = run(command, stem + ".log", timeout, cwd=ROOT)
