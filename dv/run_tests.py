@@ -44,7 +44,7 @@ def main():
     known = read_known(args.known)
     os.makedirs(args.build, exist_ok=True)
 
-    # A known issue is run and reported, and its failure does not fail the run
+    # A listed run is excused only when its situation check is its sole failure
     def run_one(entry):
         test, variant, seed, _ = entry
         log = os.path.join(args.build, f"{test.replace(':', '_')}_{variant}_{seed}.log")

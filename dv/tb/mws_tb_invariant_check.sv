@@ -89,8 +89,11 @@ module mws_tb_invariant_check
     end
   end
 
+  // A selection that faults is not shown as an issue, so the count is judged
+  // only while the warp is still dependency-ready in the cycle after.
   always_comb begin
-    for (int w = 0; w < NUM_WARPS; w++) late[w] = ready_wait[w] >= READY_BOUND;
+    for (int w = 0; w < NUM_WARPS; w++)
+      late[w] = ready_wait[w] >= READY_BOUND && trace.warp_dep_ready[w] && trace.warp_active[w];
   end
 
   a_ready_issues :

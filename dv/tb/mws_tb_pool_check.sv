@@ -1361,9 +1361,10 @@ module mws_tb_pool_check
           if (pipe_wait[w] == DEP_READY_BOUND + 1 && dep_wait[w] < DEP_READY_BOUND)
             collector_exempt_windows++;
         end
-        // The place limits now restart the window, so a starving SFU head
-        // held back by them is followed on the wait count instead
-        if (!issued_now[w] && head.sfu && wait_count[w] >= STARVE_CYCLES &&
+        // The place limits restart the window, so a starving SFU head held
+        // back by them is found from the wait count, already counted up for
+        // this cycle
+        if (!issued_now[w] && head.sfu && wait_count[w] > STARVE_CYCLES &&
             !place_available(scheduler_of(w), PIPE_SFU))
           quota_starved[w] = 1'b1;
         if (issued_now[w]) begin
@@ -1386,8 +1387,9 @@ module mws_tb_pool_check
           if (dep_wait[w] > DEP_READY_BOUND) begin
             fail($sformatf("warp %0d dependency-ready for %0d cycles without selection at pc 0x%06h",
                            w, dep_wait[w], head_pc[w]));
-            dep_wait[w] = 0;
-            over        = 1'b1;
+            dep_wait[w]   = 0;
+            place_wait[w] = 0;
+            over          = 1'b1;
           end
         end
 
