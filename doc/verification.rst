@@ -905,17 +905,19 @@ The ready-cycle bound of section 9.4 has no exemption, so it still catches a
 warp that the place limits keep exempt. ``a_ready_issues`` counts, per warp,
 the cycles in which the trace shows it ready in every respect and it does not
 issue. The count pauses in cycles in which the warp lacks a resource, returns
-to zero when the warp issues or stops being dependency-ready, and fails at 16.
-The issue checker asserts the same bound inside the block (``a_ready_bound``).
-A deliberate test bug on a scratch copy, the wait count cleared in every cycle
-in which a warp lacks an LSU place, left warps unselected past their 16th
-ready cycle. ``a_ready_bound`` fired in every run of the issue unit testbench
-and in ``random_stress`` (variant A, seeds 1 to 4) and ``random_loads``
-(variant A, seeds 1 and 2), where the issue-bound assertion stayed silent. The
-longest ready-cycle count seen on the design was 11, in the issue unit
-testbench. The unit testbench also runs, in variant B, a directed case in
-which eight load warps of scheduler 1 take the reservation in turn and a load
-warp of scheduler 0 must take the highest free tag beside each holder.
+to zero when the warp issues or stops being dependency-ready, and fails at 16
+when the warp is still dependency-ready in the next cycle, because a selection
+that faults does not show as an issue on the trace. The issue checker asserts
+the same bound inside the block (``a_ready_bound``). A deliberate test bug on
+a scratch copy, the wait count cleared in every cycle in which a warp lacks an
+LSU place, left warps unselected past their 16th ready cycle.
+``a_ready_bound`` fired in every run of the issue unit testbench and in
+``random_stress`` (variant A, seeds 1 to 4) and ``random_loads`` (variant A,
+seeds 1 and 2), where the issue-bound assertion stayed silent. The longest
+ready-cycle count seen on the design was 11, in the issue unit testbench. The
+unit testbench also runs, in variant B, a directed case in which eight load
+warps of scheduler 1 take the reservation in turn and a load warp of scheduler
+0 must take the highest free tag beside each holder.
 
 5.5 Warp Status Reads
 ---------------------
