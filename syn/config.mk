@@ -86,8 +86,8 @@ endif
 # Macros take about half of the cell area, so the core is sized loosely. The
 # dispatch and collector units and the glue between the units get a larger
 # core, because their edges must hold their ports (mws_dispatch has 12,793 port
-# bits in variant A and 21,364 in B, mws_opc 9,529 and 19,018, mws_glue 1,143
-# and 2,782). One figure serves both variants.
+# bits in variant A and 21,364 in B, mws_opc 9,529 and 19,018, mws_glue 2,471
+# and 3,600). One figure serves both variants.
 UNIT_UTILIZATION_mws_dispatch = 14
 UNIT_UTILIZATION_mws_opc      = 35
 UNIT_UTILIZATION_mws_glue     = 15
