@@ -11,14 +11,16 @@ as netlists in the simulator. The units that ``mws_core`` instantiates stay
 modules of the synthesized netlist, so that each can be laid out and proved on
 its own.
 
-The figures of sections 2.2, 2.3, 6.1, 6.2 and 7 were taken on the current
-RTL, that of release 1.1 with the later changes to the park order of the
-fetch unit and to the load tag reservation of the issue unit, by the make
-targets named with them. Only the fetch and issue units were laid out again
-from the netlists of that RTL. Section 3.6 states which blocks keep their
-layouts from the netlists of release 1.1 or 1.0. Sections 3.7 and 6.4 give
-runs on the netlists of release 1.1, and sections 2.4, 2.5 and 4 give earlier
-runs on earlier RTL, as each of them states.
+The figures of sections 2.2, 2.3, 3.6, 6 and 7 were taken on the current RTL,
+that of release 1.1 with the later changes to the park order of the fetch
+unit and to the load tag reservation of the issue unit, by the make targets
+named with them. That RTL was synthesized twice, with the same figures
+(section 2.1). The netlists of the first run were proved against the RTL and
+run in the simulator, and every block of both variants was laid out from
+those of the second, which were proved against the RTL again. Section 3.7
+gives runs on the netlists of release 1.1 beside those on the current ones,
+and sections 2.4, 2.5 and 4 give earlier runs on earlier RTL, as each of them
+states.
 
 The following table lists the make targets behind the figures. None of them
 runs in CI. The tools that run each step, and their versions, are listed in
@@ -32,8 +34,10 @@ Target                                 Step
 ``make pnr-units VARIANT=a``           Layout of every unit and of the glue, in turn
 ``make pnr-check VARIANT=a``           Sign-off checks on the reports of every layout
 ``make equiv-rtl VARIANT=a``           Proof of the synthesized netlist against the RTL
+``make equiv-glue VARIANT=a``          Proof of the top module against the glue and units
 ``make equiv-pnr VARIANT=a``           Proof of each routed unit against its module
-``make equiv VARIANT=a``               Both proofs, in turn
+``make equiv VARIANT=a``               The three proofs, in turn
+``make equiv-planted VARIANT=a``       Unit or glue proof of a copy with a planted fault
 ``make gls VARIANT=a``                 Netlist simulation of the smoke test
 =====================================  ==================================================
 
@@ -50,7 +54,10 @@ synthesis (wires, clock tree and buffers at the ports) puts that period at
 about half the 3.0 ns clock in both variants. The 13 units of the core are kept
 as modules of the netlist. On the RTL of release 1.0, ``make synth VARIANT=a``
 in a clean clone gave the same netlist, byte for byte, as the release run. On
-earlier RTL two runs gave the same netlist in each variant.
+earlier RTL two runs gave the same netlist in each variant. On the current RTL
+a second run of each variant gave the same cells, flip-flops, area and worst
+slack as the first, in the whole netlist and in every unit. The netlists of the
+first run were not kept, so the two were not compared byte for byte.
 
 Two kinds of timing figure are given. The layout estimate covers the whole
 design only. The path report takes ideal clocks and unbuffered nets, and its
@@ -79,10 +86,12 @@ of a register file macro, and in variant B from the load response tag
 (``lsu_rsp_tag``) into the candidate order of the pool scheduler. The longest
 estimated path runs from the instruction buffer heads into the chain registers
 of the scoreboard in both variants. The two variants were synthesized side by
-side on 3 threads each (``SYN_THREADS=3``), beside other jobs at a load
-average of about 45 to 60, in 14.9 and 16.0 minutes, with 4.0 GB and 5.4 GB
-of peak memory. The counters, the fetch request outputs and the register file
-write mask failed in earlier runs and are now driven from registers.
+side on 3 threads each (``SYN_THREADS=3``), beside other jobs, with 4.0 GB and
+5.4 GB of peak memory. The first run took 14.9 and 16.0 minutes at a load
+average of about 45 to 60, and the second 10.5 and 11.3 minutes at a load
+average that fell from about 44 to 8. The counters, the fetch request outputs
+and the register file write mask failed in earlier runs and are now driven
+from registers.
 
 2.3 Results by Unit
 -------------------
@@ -208,14 +217,14 @@ Pins are placed on every track of M4 and M6 on the left and right edges and of
 M5 and M7 on the top and bottom edges, because the ports of several units
 outnumber the tracks of one layer at the default core size. For the same
 reason three blocks are placed at a lower core utilization than the 40 % of
-the others. The following table lists them with their port bits, as given in
-``syn/config.mk``.
+the others. The following table lists them with their port bits in the
+current netlists, as given in ``syn/config.mk``.
 
 ================  ==============  ==============  ===============
 Block             Port bits (A)   Port bits (B)   Utilization set
 ================  ==============  ==============  ===============
 ``mws_dispatch``  12,793          21,364          14 %
-``mws_glue``      1,143           2,782           15 %
+``mws_glue``      2,471           3,600           15 %
 ``mws_opc``       9,529           19,018          35 %
 ================  ==============  ==============  ===============
 
@@ -231,10 +240,9 @@ of 316 x 300 um that serves both variants. Its pins stay on M4 and M5.
 --------------
 
 The cells outside the units sit in the top module itself, 2,363 in variant A
-and 3,702 in B in the current netlists. The glue blocks of section 3.6 were
-laid out from the netlists of release 1.1, with 1,017 and 2,845 cells. Most
-are inverters and buffers on nets between units, the reset buffers and the OR
-of the busy bits of the units. They are laid out as one more block,
+and 3,702 in B in the current netlists. Most are inverters and buffers on nets
+between units, the reset buffers and the OR of the busy bits of the units.
+They are laid out as one more block,
 ``mws_glue`` (``make pnr UNIT=mws_glue``), which ``syn/unit_netlist.py`` writes
 from the top module with the unit instances taken out. Every net bit that
 links a glue cell to a unit or to a port of the top becomes a port of the
@@ -251,86 +259,82 @@ the glue or if two net names would collide.
 -----------
 
 The following two tables give the figures of each block with the
-constraints of section 3.2 and the hold margin of 20 ps. The netlist column
-gives the netlist that the block was laid out from. The blocks marked current,
-``mws_fetch`` and ``mws_issue`` of both variants, were laid out from the
-netlists of section 2.2, because their RTL changed. The blocks marked release
-1.1 keep their layouts from the netlists of release 1.1, and those marked
-release 1.0 their layouts of release 1.0, because their RTL did not change
-since. Their modules in the current netlists differ from those that they were
-laid out from (section 2.3), and they were not laid out again, so their routed
-netlists were proved against the netlists of their own release and not
-against the current ones. This holds for the glue as well. The RTL of the top
-module did not change, but its cells outside the units did (section 2.3).
+constraints of section 3.2 and the hold margin of 20 ps. Every block of both
+variants was laid out from the netlists of section 2.2, those whose RTL did
+not change since release 1.1 or 1.0 included, because synthesis of the whole
+variant changed the module of every unit and the cells of the glue (section
+2.3). The fetch and issue units had been laid out from the netlists of the
+first synthesis run, and their layouts from the second run gave the same
+figures in every column but the wall time.
 
 Cells (without tap and fill cells), die, utilization and wall time are from
-``make pnr`` on 2 threads (``PNR_CORES=2``). The current blocks were laid out
-two at a time on the 8-core machine beside other jobs, at a load average of
-45 to 55, those of release 1.1 one or two at a time at a load average of 5 to
-58, and those of release 1.0 four at a time. The wall times of the current
-blocks are those of the flow's stages, without the 1.0 to 1.4 minutes in
-which ``syn/unit_netlist.py`` first reads the whole netlist. The slacks, the
-router DRC count and the routed nets are from ``make pnr-check``, and the
-proof of the routed netlist is from ``make equiv-pnr``. The wires between the
-blocks are not part of any figure here.
+``make pnr`` on 2 threads (``PNR_CORES=2``). The blocks were laid out two at a
+time on the 8-core machine beside other jobs, the first 21 at a load average
+of 1 to 8 and the last 7 (``mws_scoreboard``, ``mws_writeback`` and
+``mws_opc`` of variant B, then ``mws_fetch`` and ``mws_issue`` of both
+variants) at 6 to 58. The wall time is the sum of the times of the flow's
+stages. Each ``make pnr`` took 0.4 to 1.5 minutes more, in the make steps of
+the flow and in ``syn/unit_netlist.py``. The slacks, the router DRC count and
+the routed nets are from ``make pnr-check``, and the proof of the routed
+netlist is from ``make equiv-pnr``. The wires between the blocks are not part
+of any figure here.
 
 The following table gives the blocks of variant A (``VARIANT=a``).
 
-===================  ======  ============  =====  ===========  =================  ================  ===  ================  ========  =============  =============
-Block                Cells   Die           Util.  Netlist      Setup WC, BC (ps)  Hold WC, BC (ps)  DRC  Nets routed       Wall      ``pnr-check``  ``equiv-pnr``
-===================  ======  ============  =====  ===========  =================  ================  ===  ================  ========  =============  =============
-``mws_fetch``        10,377  56 x 56 um    47 %   current      +298.1, +735.7     +45.4, +18.2      0    10,749 of 10,749  1.0 min   pass           equal
-``mws_ibuffer``      40,926  97 x 97 um    58 %   release 1.1  +831.6, +991.3     +43.8, +16.7      0    41,156 of 41,156  4.6 min   pass           equal
-``mws_predicate``    32,835  99 x 99 um    45 %   release 1.1  +707.8, +932.6     +48.9, +15.1      0    33,060 of 33,060  7.6 min   pass           equal
-``mws_scoreboard``   76,430  154 x 154 um  40 %   release 1.1  +291.9, +718.6     +49.5, +18.7      0    77,772 of 77,772  7.7 min   pass           equal
-``mws_pool``         14,613  62 x 62 um    47 %   release 1.1  +804.1, +981.9     +48.0, +19.7      0    15,862 of 15,862  1.4 min   pass           equal
-``mws_issue``        32,950  89 x 89 um    47 %   current      +22.6, +579.5      +46.3, +20.2      0    39,087 of 39,087  4.0 min   pass           equal
-``mws_opc``          57,371  124 x 124 um  48 %   release 1.1  +482.2, +813.0     +41.5, +16.1      0    60,086 of 60,086  5.3 min   pass           equal
-``mws_rf``           30,840  316 x 300 um  44 %   release 1.0  +1355.4, +1710.6   +10.7, +11.1      0    41,098 of 41,098  18.4 min  pass           equal
-``mws_dispatch``     46,888  162 x 162 um  22 %   release 1.0  +446.7, +811.2     +41.6, +13.9      0    54,288 of 54,288  7.8 min   pass           equal
-``mws_writeback``    68,187  132 x 132 um  52 %   release 1.0  +930.7, +1037.4    +39.5, +16.2      0    69,906 of 69,906  5.0 min   pass           equal
-``mws_lifecycle``    26,167  84 x 84 um    50 %   release 1.1  +317.3, +742.5     +41.4, +14.1      0    27,847 of 27,847  3.1 min   pass           equal
-``mws_fault_queue``  2,606   28 x 28 um    57 %   release 1.1  +1497.9, +1780.4   +45.9, +19.3      0    2,662 of 2,662    2.6 min   pass           equal
-``mws_csr``          4,767   38 x 38 um    52 %   release 1.1  +716.6, +950.0     +51.1, +18.6      0    4,984 of 4,984    1.5 min   pass           equal
-``mws_glue``         1,216   25 x 25 um    22 %   release 1.1  +1063.1, +1109.2   +40.3, +20.6      0    1,770 of 1,770    0.8 min   pass           equal
-===================  ======  ============  =====  ===========  =================  ================  ===  ================  ========  =============  =============
+===================  ======  ============  =====  =================  ================  ===  ================  =======  =============  =============
+Block                Cells   Die           Util.  Setup WC, BC (ps)  Hold WC, BC (ps)  DRC  Nets routed       Wall     ``pnr-check``  ``equiv-pnr``
+===================  ======  ============  =====  =================  ================  ===  ================  =======  =============  =============
+``mws_fetch``        10,377  56 x 56 um    47 %   +298.1, +735.7     +45.4, +18.2      0    10,749 of 10,749  1.8 min  pass           equal
+``mws_ibuffer``      41,133  97 x 97 um    58 %   +805.7, +978.8     +40.1, +14.7      0    41,363 of 41,363  0.8 min  pass           equal
+``mws_predicate``    33,306  100 x 100 um  45 %   +744.2, +948.9     +53.2, +15.6      0    33,531 of 33,531  0.8 min  pass           equal
+``mws_scoreboard``   74,235  152 x 152 um  40 %   +289.0, +717.1     +50.4, +18.6      0    75,577 of 75,577  3.1 min  pass           equal
+``mws_pool``         14,677  62 x 62 um    47 %   +851.1, +1000.0    +52.3, +19.7      0    15,926 of 15,926  0.5 min  pass           equal
+``mws_issue``        32,950  89 x 89 um    47 %   +22.6, +579.5      +46.3, +20.2      0    39,087 of 39,087  2.0 min  pass           equal
+``mws_opc``          56,554  124 x 124 um  48 %   +502.6, +831.0     +46.0, +17.1      0    59,269 of 59,269  1.9 min  pass           equal
+``mws_rf``           30,720  316 x 300 um  44 %   +1439.5, +1712.6   +47.3, +15.4      0    40,978 of 40,978  2.8 min  pass           equal
+``mws_dispatch``     47,777  161 x 161 um  22 %   +389.8, +776.8     +33.9, +15.6      0    55,177 of 55,177  1.2 min  pass           equal
+``mws_writeback``    68,450  131 x 131 um  52 %   +981.2, +1063.2    +37.5, +12.8      0    70,169 of 70,169  2.3 min  pass           equal
+``mws_lifecycle``    26,317  83 x 83 um    50 %   +278.1, +718.6     +40.2, +17.9      0    27,993 of 27,993  0.7 min  pass           equal
+``mws_fault_queue``  2,599   28 x 28 um    58 %   +1488.3, +1778.7   +43.9, +19.8      0    2,655 of 2,655    0.2 min  pass           equal
+``mws_csr``          4,717   38 x 38 um    51 %   +737.8, +961.1     +44.9, +18.9      0    4,934 of 4,934    0.2 min  pass           equal
+``mws_glue``         2,555   33 x 33 um    24 %   +1063.9, +1108.5   +40.2, +20.6      0    3,762 of 3,762    0.2 min  pass           equal
+===================  ======  ============  =====  =================  ================  ===  ================  =======  =============  =============
 
 The following table gives the blocks of variant B (``VARIANT=b``).
 
-===================  =======  ============  =====  ===========  =================  ================  ===  ==================  ========  =============  =============
-Block                Cells    Die           Util.  Netlist      Setup WC, BC (ps)  Hold WC, BC (ps)  DRC  Nets routed         Wall      ``pnr-check``  ``equiv-pnr``
-===================  =======  ============  =====  ===========  =================  ================  ===  ==================  ========  =============  =============
-``mws_fetch``        10,234   57 x 57 um    47 %   current      +254.3, +710.5     +50.1, +19.3      0    10,686 of 10,686    1.0 min   pass           equal
-``mws_ibuffer``      42,292   98 x 98 um    57 %   release 1.1  +787.4, +974.2     +43.4, +17.0      0    42,531 of 42,531    3.2 min   pass           equal
-``mws_predicate``    40,095   112 x 112 um  42 %   release 1.0  +422.6, +813.0     +48.6, +17.3      0    40,361 of 40,361    12.6 min  pass           equal
-``mws_scoreboard``   76,686   155 x 155 um  41 %   release 1.0  +386.8, +776.6     +44.7, +17.9      0    78,198 of 78,198    12.3 min  pass           equal
-``mws_pool``         8,721    48 x 48 um    48 %   release 1.1  +801.5, +974.6     +51.9, +19.8      0    9,455 of 9,455      0.9 min   pass           equal
-``mws_issue``        25,258   79 x 79 um    45 %   current      +117.5, +643.2     +50.8, +19.3      0    30,905 of 30,905    1.5 min   pass           equal
-``mws_opc``          135,864  202 x 202 um  45 %   release 1.0  +404.8, +758.8     +31.2, +17.1      0    141,318 of 141,318  27.8 min  pass           equal
-``mws_rf``           44,994   316 x 300 um  45 %   release 1.1  +1522.1, +1716.6   +2.8, +7.0        0    57,428 of 57,428    5.8 min   pass           equal
-``mws_dispatch``     75,099   201 x 201 um  22 %   release 1.1  +364.5, +768.5     +39.3, +15.7      0    89,145 of 89,145    7.2 min   pass           equal
-``mws_writeback``    122,036  185 x 185 um  48 %   release 1.0  +891.7, +1038.4    +37.2, +18.5      0    124,339 of 124,339  26.4 min  pass           equal
-``mws_lifecycle``    26,894   84 x 84 um    50 %   release 1.1  +302.1, +733.3     +41.0, +16.5      0    28,623 of 28,623    8.9 min   pass           equal
-``mws_fault_queue``  2,601    28 x 28 um    57 %   release 1.1  +1507.2, +1781.8   +57.1, +19.8      0    2,657 of 2,657      1.2 min   pass           equal
-``mws_csr``          9,334    52 x 52 um    50 %   release 1.1  +711.9, +949.2     +48.7, +16.9      0    9,559 of 9,559      1.6 min   pass           equal
-``mws_glue``         2,900    41 x 41 um    17 %   release 1.1  +1063.6, +1109.0   +29.9, +17.3      0    4,122 of 4,122      1.3 min   pass           equal
-===================  =======  ============  =====  ===========  =================  ================  ===  ==================  ========  =============  =============
+===================  =======  ============  =====  =================  ================  ===  ==================  ========  =============  =============
+Block                Cells    Die           Util.  Setup WC, BC (ps)  Hold WC, BC (ps)  DRC  Nets routed         Wall      ``pnr-check``  ``equiv-pnr``
+===================  =======  ============  =====  =================  ================  ===  ==================  ========  =============  =============
+``mws_fetch``        10,234   57 x 57 um    47 %   +254.3, +710.5     +50.1, +19.3      0    10,686 of 10,686    0.7 min   pass           equal
+``mws_ibuffer``      42,469   98 x 98 um    57 %   +763.6, +959.0     +41.1, +17.2      0    42,708 of 42,708    0.8 min   pass           equal
+``mws_predicate``    39,211   111 x 111 um  42 %   +414.3, +804.7     +48.3, +17.2      0    39,477 of 39,477    1.5 min   pass           equal
+``mws_scoreboard``   78,160   157 x 157 um  40 %   +312.6, +735.9     +52.0, +18.1      0    79,672 of 79,672    2.9 min   pass           equal
+``mws_pool``         9,171    50 x 50 um    47 %   +809.3, +983.5     +48.1, +19.4      0    9,905 of 9,905      0.4 min   pass           equal
+``mws_issue``        25,258   79 x 79 um    45 %   +117.5, +643.2     +50.8, +19.3      0    30,905 of 30,905    0.9 min   pass           equal
+``mws_opc``          134,739  203 x 203 um  44 %   +413.4, +756.9     +41.1, +14.8      0    140,193 of 140,193  18.0 min  pass           equal
+``mws_rf``           46,509   316 x 300 um  46 %   +1500.7, +1763.8   +28.6, +15.2      0    58,943 of 58,943    3.0 min   pass           equal
+``mws_dispatch``     72,442   201 x 201 um  22 %   +348.4, +762.3     +36.2, +11.2      0    86,488 of 86,488    2.5 min   pass           equal
+``mws_writeback``    126,542  186 x 186 um  49 %   +907.0, +1024.3    +39.0, +15.5      0    128,845 of 128,845  13.7 min  pass           equal
+``mws_lifecycle``    26,760   85 x 85 um    50 %   +276.6, +728.0     +40.4, +16.4      0    28,440 of 28,440    0.7 min   pass           equal
+``mws_fault_queue``  2,585    28 x 28 um    57 %   +1534.9, +1798.2   +57.3, +19.1      0    2,641 of 2,641      0.2 min   pass           equal
+``mws_csr``          9,477    52 x 52 um    50 %   +742.0, +950.3     +45.5, +17.1      0    9,702 of 9,702      0.3 min   pass           equal
+``mws_glue``         3,740    44 x 44 um    17 %   +1064.0, +1108.7   +30.7, +18.0      0    5,346 of 5,346      0.2 min   pass           equal
+===================  =======  ============  =====  =================  ================  ===  ==================  ========  =============  =============
 
 Every block of both variants reached the end of the flow and passed
-``make pnr-check`` and ``make equiv-pnr`` in the run that laid it out, with no
-router DRC violation, every signal net routed and no negative setup or hold
-slack at WC and BC. Each current block was checked and proved on its own
-(``make pnr-check UNIT=...``, ``make equiv-pnr UNIT=...``). The tightest setup
-slack is that of ``mws_issue`` (+22.6 ps in A, +117.5 ps in B at WC), on paths
-from the collector inputs (``coll.free`` in A, ``coll.holds_lsu`` in B) to the
-issue outputs (``issue.stall`` and ``issue.mask``). Each such path runs from a
-unit input to a unit output. The layouts of ``mws_issue`` of release 1.1 had
-+66.8 ps (A) and +98.4 ps (B) there. The tightest hold slack is +2.8 ps, that
-of ``mws_rf`` of variant B at WC (release 1.1), on a path from a write data
-input (``rf.wr_data``) into a bank write register. The clock reaches that
-register 36 ps after the register from which the port delays count (section
-3.2). Hold repair reached its margin before route there, with no buffer cap in
-the way. The register file rows use the macro placement of section 3.4.
+``make pnr-check`` and ``make equiv-pnr``, with no router DRC violation, every
+signal net routed and no negative setup or hold slack at WC and BC. Each block
+was checked and proved on its own (``make pnr-check UNIT=...``,
+``make equiv-pnr UNIT=...``). Both glue blocks fit at the utilization of
+section 3.3. The tightest setup slack is that of ``mws_issue`` (+22.6 ps in A,
++117.5 ps in B at WC), on paths from the collector inputs (``coll.free`` in A,
+``coll.holds_lsu`` in B) to the issue outputs (``issue.stall`` and
+``issue.mask``). Each such path runs from a unit input to a unit output. The
+tightest hold slack is +11.2 ps, that of ``mws_dispatch`` of variant B at BC,
+on a path from an ALU request register to its output (``alu_req_c``). The
+clock reaches that register 6 ps before the register from which the port
+delays count (section 3.2). The register file rows use the macro placement of
+section 3.4.
 
 3.7 Hold Margin
 ---------------
@@ -361,9 +365,19 @@ Run (variant A)                     Hold buffers added           Hold WC, BC (ps
 
 The buffers are counted in the order in which they were added: after the
 clock tree, by the second repair where it runs, and after global route. The
-second repair reaches the margin before global route in both units. In
-variant B it added 7,067 buffers to the instruction buffer and 515 to the
-fault queue, which end at +17.0 ps and +19.8 ps at BC.
+second repair reaches the margin before global route in both units. The
+following table gives the layouts of both units on the current netlists
+(section 3.6). The repair of the flow again stopped at its cap in all four,
+and the second repair reached the margin.
+
+==================================  =====================  ================  ==============
+Layout (current netlists)           Hold buffers added     Hold WC, BC (ps)  ``pnr-check``
+==================================  =====================  ================  ==============
+``mws_ibuffer``, variant A          5,777, 7,523 and 151   +40.1, +14.7      pass
+``mws_ibuffer``, variant B          6,078, 7,139 and 79    +41.1, +17.2      pass
+``mws_fault_queue``, variant A      374, 526 and none      +43.9, +19.8      pass
+``mws_fault_queue``, variant B      374, 511 and none      +57.3, +19.1      pass
+==================================  =====================  ================  ==============
 
 4. Whole Layout of Variant A
 ============================
@@ -435,10 +449,11 @@ line fails.
 6. Equivalence
 ==============
 
-``make equiv`` proves the routed netlist equal to the RTL in two steps, the
-synthesized netlist against the RTL (``make equiv-rtl``) and the routed
-netlist of each unit against its module of the synthesized netlist
-(``make equiv-pnr``). Together the two steps prove each routed unit against
+``make equiv`` proves the routed netlist equal to the RTL in three steps: the
+synthesized netlist against the RTL (``make equiv-rtl``), its top module
+against the glue and the units (``make equiv-glue``), and the routed netlist
+of each block against its module of the synthesized netlist
+(``make equiv-pnr``). Together the three steps prove each routed block against
 the RTL.
 
 6.1 Synthesized Netlist
@@ -450,28 +465,33 @@ that compares every output bit of the RTL top and all 146 input pins of each of
 the 128 register file macros, with no compare point one-sided, open or
 skipped.
 
-The following table gives the proofs of the netlists of section 2.2 on 2
-threads (``EQUIV_THREADS=2``), with a budget of 5,400 s wall given on the
-command line (``EQUIV_BUDGET=5400``) against the default of 3,600 s, because
-the machine was shared with layout runs and simulations at a load average of
-40 to 55. Both proofs ended within the default budget. The proof of variant B
-was started 11 minutes after that of variant A.
+The following table gives the proofs of the netlists of both synthesis runs
+of section 2.2 on 2 threads (``EQUIV_THREADS=2``), with a budget of 5,400 s
+wall given on the command line (``EQUIV_BUDGET=5400``) against the default of
+3,600 s, because the machine was shared with layout runs and other jobs. The
+load average was 40 to 55 in the first run. In the second run it was 4 to 58
+in the proof of variant A, which ran beside the layouts, and 2 to 10 in that
+of variant B, which was started after them. All four proofs ended within the
+default budget.
 
-==========================  ================  ================
-Proof (``make equiv-rtl``)  Variant A         Variant B
-==========================  ================  ================
-Result                      equivalent        equivalent
-Output bits compared        3,372 of 3,372    5,000 of 5,000
-Macro pins compared         18,688 of 18,688  18,688 of 18,688
-CPU time, wall time         662 s, 870 s      933 s, 673 s
-==========================  ================  ================
+===============================  ================  ================
+Proof (``make equiv-rtl``)       Variant A         Variant B
+===============================  ================  ================
+Result, both runs                equivalent        equivalent
+Output bits compared             3,372 of 3,372    5,000 of 5,000
+Macro pins compared              18,688 of 18,688  18,688 of 18,688
+CPU time, wall time, first run   662 s, 870 s      933 s, 673 s
+CPU time, wall time, second run  1,543 s, 1,871 s  986 s, 497 s
+===============================  ================  ================
 
 6.2 Glue Block
 --------------
 
 ``make equiv-glue`` proves the top module of the synthesized netlist against
 the glue block and the 13 units as black boxes (section 3.5). The following
-table gives the proofs on the netlists of section 2.2.
+table gives the proofs on the netlists of the second synthesis run of section
+2.2, which the blocks of section 3.6 were laid out from. The wall time is that
+of the make target.
 
 ============================  ==================  ==================
 Proof (``make equiv-glue``)   Variant A           Variant B
@@ -480,7 +500,7 @@ Result                        equivalent          equivalent
 Glue cells                    2,363               3,702
 Output bits compared          3,372 of 3,372      5,000 of 5,000
 Unit input pins compared      38,711 of 38,711    52,613 of 52,613
-Wall time                     6 s                 5 s
+Wall time                     5 s                 9 s
 ============================  ==================  ==================
 
 6.3 Routed Netlists
@@ -489,25 +509,32 @@ Wall time                     6 s                 5 s
 ``make equiv-pnr`` proves the routed netlist of each unit (``6_final.v``)
 equal to the module of that unit in the synthesized netlist, and the routed
 glue equal to the glue block, register by register, with the register file
-macros compared at their pins. Every block of both variants is equal to the
-module that it was laid out from (section 3.6). The following table gives the
-proofs of the blocks marked current, each of them equivalent, on 2 threads.
+macros compared at their pins. The following table gives the proofs of every
+block of section 3.6, each of them equivalent, on 2 threads
+(``EQUIV_THREADS=2``). The proofs of ``mws_rf`` also compare all 18,688 input
+pins of its 128 macros in each variant.
 
-===================================  ==========  ==========
-Proof (``make equiv-pnr UNIT=...``)  Variant A   Variant B
-===================================  ==========  ==========
-``mws_fetch``, output bits compared  275 of 275  275 of 275
-``mws_fetch``, CPU time, wall time   3 s, 7 s    4 s, 8 s
-``mws_issue``, output bits compared  223 of 223  384 of 384
-``mws_issue``, CPU time, wall time   17 s, 30 s  5 s, 11 s
-===================================  ==========  ==========
+===================================  ==============  ===========  ================  ===========
+Block (``make equiv-pnr UNIT=...``)  Output bits A   CPU, wall A  Output bits B     CPU, wall B
+===================================  ==============  ===========  ================  ===========
+``mws_fetch``                        275 of 275      2 s, 1 s     275 of 275        3 s, 4 s
+``mws_ibuffer``                      3,360 of 3,360  4 s, 2 s     3,360 of 3,360    4 s, 1 s
+``mws_predicate``                    1,024 of 1,024  3 s, 1 s     1,024 of 1,024    5 s, 2 s
+``mws_scoreboard``                   704 of 704      14 s, 5 s    704 of 704        11 s, 11 s
+``mws_pool``                         128 of 128      3 s, 1 s     128 of 128        2 s, 1 s
+``mws_issue``                        223 of 223      11 s, 5 s    384 of 384        5 s, 2 s
+``mws_opc``                          6,800 of 6,800  5 s, 2 s     13,560 of 13,560  12 s, 19 s
+``mws_rf``                           2,048 of 2,048  3 s, 1 s     4,096 of 4,096    4 s, 1 s
+``mws_dispatch``                     3,499 of 3,499  5 s, 1 s     5,192 of 5,192    6 s, 4 s
+``mws_writeback``                    2,535 of 2,535  9 s, 5 s     4,988 of 4,988    25 s, 35 s
+``mws_lifecycle``                    1,518 of 1,518  3 s, 1 s     1,518 of 1,518    3 s, 1 s
+``mws_fault_queue``                  59 of 59        1 s, 0 s     59 of 59          1 s, 0 s
+``mws_csr``                          37 of 37        1 s, 0 s     37 of 37          2 s, 1 s
+``mws_glue``                         1,263 of 1,263  1 s, 1 s     1,993 of 1,993    1 s, 0 s
+===================================  ==============  ===========  ================  ===========
 
 With ``make equiv-rtl`` and ``make equiv-glue`` these proofs close the chain
-from the current RTL to the routed fetch and issue units of both variants,
-link by link. The blocks that keep their layouts of release 1.1 or 1.0 were
-proved against the netlists of their own release, so their chain runs through
-those netlists and the RTL of that release. No proof links them to the current
-netlists, because they were not laid out again.
+from the current RTL to every routed block of both variants, link by link.
 
 Each proof of ``make equiv-rtl``, ``make equiv-glue`` and ``make equiv-pnr``
 is judged on its report (``tools/equiv_report.py``) as well as on its exit.
@@ -530,16 +557,15 @@ variant A was not proved, because its detailed route did not finish.
 turns the first AND2 cell of a copy of one synthesized module into an OR2
 cell, a deliberate test bug on a copy, and proves the copy against the
 unchanged module. The target fails unless the proof finds a difference. The
-following table gives the runs on the netlist of variant A of release 1.1,
-which were not made again on the current netlists.
+following table gives the runs on the current netlist of variant A.
 
 ==============================================================  ================================================
 Run                                                             Outcome
 ==============================================================  ================================================
-``make equiv-planted VARIANT=a``, cell ``_2105_`` of            Counterexample in frame 1 at the data pin of
-``mws_fault_queue``                                             ``write_ptr[1]``, 4 s wall
+``make equiv-planted VARIANT=a``, cell ``_2175_`` of            Counterexample in frame 1 at the data pin of
+``mws_fault_queue``                                             ``count[0]``, 2 s wall
 ``make equiv-planted VARIANT=a PLANTED_UNIT=mws_glue``, cell    Difference at the unit pin
-``_20584_`` of the glue                                         ``u_core.u_issue.lsu_saturated``, 2 s wall
+``_22322_`` of the glue                                         ``u_core.u_issue.lsu_saturated``, 9 s wall
 ==============================================================  ================================================
 
 An earlier copy of the whole variant B netlist with the AND gate that drives
@@ -560,11 +586,11 @@ passes when all of the following hold:
   ``apb_pready`` and ``apb_pslverr``) are known from the first clock edge after
   reset is released.
 
-The netlists of section 2.2, with the 13 units of the core kept as modules,
-were run on the same RTL. The following table gives the figures. Both variants
-pass both seeds, the two seeds taking 72 s (A) and 104 s (B) wall. The
-figures equal those of the netlists of release 1.1, except the known RTL bits
-of seed 2 in variant A (479,054 against 478,798).
+The netlists of the first synthesis run of section 2.2, with the 13 units of
+the core kept as modules, were run on the same RTL. The following table gives
+the figures. Both variants pass both seeds, the two seeds taking 72 s (A) and
+104 s (B) wall. The figures equal those of the netlists of release 1.1, except
+the known RTL bits of seed 2 in variant A (479,054 against 478,798).
 
 ==================================================  ===================  =======================
 Run (``make gls``)                                  Variant A            Variant B
@@ -594,13 +620,13 @@ the whole block and its GDS                 the timing between the units rests o
 Whole layout of variant A to the end        Detailed route did not close (section 4)
 Whole layout of variant B                   Laid out unit by unit only (section 4)
 Proof of a whole routed netlist             No whole layout finished detailed route
-Layout of the blocks marked release 1.1     Their RTL did not change, so they keep their
-and 1.0 (section 3.6), the glue among       earlier layouts, although their modules
-them, from the current netlists, and a      differ from those they were laid out from
-proof of those routed blocks against the    (section 2.3)
-current netlists
-``make equiv-planted`` on the current       Run on the netlists of release 1.1 only
-netlists                                    (section 6.4)
-Runs of section 3.7 on the current          The instruction buffer and fault queue were
-netlists                                    not laid out again
+Netlist simulation of the second            Its netlists gave the same figures as those
+synthesis run                               of the first, which were run (section 7)
+Byte comparison of the two synthesis runs   The netlists of the first run were not kept
+                                            (section 2.1)
+``make equiv-planted`` on variant B         Run on the current netlist of variant A only
+                                            (section 6.4)
+Layouts of the instruction buffer and       The second hold repair is set for both, and
+fault queue with the hold repair of the     the flow alone was run on the netlists of
+flow alone on the current netlists          release 1.1 only (section 3.7)
 ==========================================  ==============================================
