@@ -191,11 +191,11 @@ test, was 11,861 cycles in `starvation_intermittent` and 7,357 cycles in
 `perf_conv32` (variant A). These are late launches waiting for active warps
 to leave, and every aged candidate took the first free slot.
 
-The synthesis, equivalence and netlist simulation figures below were taken on
-the RTL of this tree, that of release 1.1 with the later park order of the
-fetch unit and load tag reservation by scheduler of the issue unit. The layout
-row says which blocks were laid out from it. The following table summarizes
-synthesis at the ASAP7 slow corner for the 3.0 ns clock.
+The synthesis, layout, equivalence and netlist simulation figures below were
+taken on the RTL of this tree, that of release 1.1 with the later park order
+of the fetch unit and load tag reservation by scheduler of the issue unit. The
+following table summarizes synthesis at the ASAP7 slow corner for the 3.0 ns
+clock.
 
 | Figure (`make synth`)                          | Variant A   | Variant B   |
 |------------------------------------------------|-------------|-------------|
@@ -211,8 +211,8 @@ gives those of the tests, coverage and mutants.
 
 | Check (target)                      | Result                                                                                                  |
 |-------------------------------------|---------------------------------------------------------------------------------------------------------|
-| Layout (`make pnr`, `make pnr-check`) | Laid out unit by unit, the 13 units and the glue between them in each variant, 28 blocks, each at the 20 ps hold margin of `syn/config.mk`. `mws_fetch` and `mws_issue` of both variants, whose RTL changed after release 1.1, were laid out again from the current netlists. The other 24 keep their layouts from the netlists of release 1.1 (17, the glue among them) or release 1.0 (7: `mws_rf`, `mws_dispatch`, `mws_writeback` of A, `mws_predicate`, `mws_scoreboard`, `mws_opc`, `mws_writeback` of B). Each block passes every sign-off check, with no router DRC violation, every signal net routed and no negative setup or hold slack at WC and BC. Tightest setup slack +22.6 ps (A) and +117.5 ps (B) at WC, in `mws_issue`, tightest hold slack +2.8 ps (`mws_rf` of B, WC, laid out at release 1.1) |
-| Equivalence (`make equiv-rtl`, `make equiv-glue`, `make equiv-pnr`) | Both synthesized netlists equivalent to the RTL (every output bit and all 18,688 macro pins compared), both top modules equal to their glue and units, and the 4 blocks laid out again equal to their new modules. The other 24 routed blocks were proved only against the netlists of release 1.1 or 1.0 that they were laid out from (Synthesis and Layout Report, section 6.3). `make equiv-planted` showed a counterexample for a planted fault in a unit and in the glue, on the netlist of release 1.1 |
+| Layout (`make pnr`, `make pnr-check`) | Laid out unit by unit, the 13 units and the glue between them in each variant, 28 blocks, each from the current netlists at the 20 ps hold margin of `syn/config.mk`. Each block passes every sign-off check, with no router DRC violation, every signal net routed and no negative setup or hold slack at WC and BC. Tightest setup slack +22.6 ps (A) and +117.5 ps (B) at WC, in `mws_issue`, tightest hold slack +11.2 ps (`mws_dispatch` of B, BC) |
+| Equivalence (`make equiv-rtl`, `make equiv-glue`, `make equiv-pnr`) | Both synthesized netlists equivalent to the RTL (every output bit and all 18,688 macro pins compared), both top modules equal to their glue and units, and all 28 routed blocks equal to their modules of the current netlists. `make equiv-planted` showed a counterexample for a planted fault in a unit and in the glue, on the current netlist of variant A |
 | Netlist simulation (`make gls`)     | `smoke` seeds 1 and 2 pass on the synthesized netlists of both variants, with all 11 control outputs known at the end of reset |
 | Coverage (`make coverage`)          | 100 % of lines (1450 of 1450) and branches (494 of 494), both variants merged, with the exclusions whose reasons are in `dv/coverage/exclusions.txt`, and every cover point of the Verification Plan |
 | Formal (`make formal`)              | Every proof passes with its covers: the collectors by PDR (and a bounded check to depth 24), the write arbiter at 8 entries by PDR, and the load tag table (32 tags), the result buffers (both variants' sizes) and the fault queue (8 records) by k-induction |
@@ -221,14 +221,14 @@ gives those of the tests, coverage and mutants.
 ## Not run
 
 Synthesis, layout, equivalence and netlist simulation are not part of CI. They
-were run with the make targets above on the RTL of this tree, apart from the
-earlier layouts that the layout row names. The following were not run or made:
+were run with the make targets above on the RTL of this tree. The following
+were not run or made:
 
-- A layout of the 24 blocks other than `mws_fetch` and `mws_issue` from the current netlists, and so a proof of those routed blocks against them. Their RTL did not change after release 1.1 (7 of them after release 1.0), but synthesis of the whole variant changed each of their modules by 1 to 5,732 cells, and the glue from 1,017 to 2,363 cells (A) and from 2,845 to 3,702 (B).
-- `make equiv-planted` on the current netlists, which was run on those of release 1.1 only.
 - A layout of the whole block in either variant, with the wires between the units, a floorplan and a GDS of the whole block.
 - A proof or simulation of a whole routed netlist, since there is none.
 - A planted fault in the whole netlist shown by `make equiv-rtl` (an earlier try ended without an answer after 1,200 s).
+- `make equiv-planted` on variant B.
+- Netlist simulation of the second synthesis run, which the blocks were laid out from. It gave the same figures as the first run, which was simulated, but the two netlists were not compared byte for byte.
 - The synthesis of the flat netlists and at the balanced goal, which were run on RTL before release 1.0 only (Synthesis and Layout Report, sections 2.4 and 2.5).
 
 ## Known issues
