@@ -11,16 +11,13 @@ as netlists in the simulator. The units that ``mws_core`` instantiates stay
 modules of the synthesized netlist, so that each can be laid out and proved on
 its own.
 
-The figures of sections 2.2, 2.3, 3.6, 6 and 7 were taken on the current RTL,
-that of release 1.1 with the later changes to the park order of the fetch
-unit and to the load tag reservation of the issue unit, by the make targets
-named with them. That RTL was synthesized twice, with the same figures
-(section 2.1). The netlists of the first run were proved against the RTL and
-run in the simulator, and every block of both variants was laid out from
-those of the second, which were proved against the RTL again. Section 3.7
-gives runs on the netlists of release 1.1 beside those on the current ones,
-and sections 2.4, 2.5 and 4 give earlier runs on earlier RTL, as each of them
-states.
+The figures of sections 2.2, 2.3, 3.6, 6 and 7 were taken on the RTL of
+release 1.2 by the make targets named with them. That RTL was synthesized
+twice, with the same figures (section 2.1). The netlists of both runs were
+proved against the RTL and run in the simulator, and every block of both
+variants was laid out from those of the second. Section 3.7 gives runs on the
+netlists of release 1.1 beside those on the current ones, and sections 2.4,
+2.5 and 4 give earlier runs on earlier RTL, as each of them states.
 
 The following table lists the make targets behind the figures. None of them
 runs in CI. The tools that run each step, and their versions, are listed in
@@ -586,11 +583,12 @@ passes when all of the following hold:
   ``apb_pready`` and ``apb_pslverr``) are known from the first clock edge after
   reset is released.
 
-The netlists of the first synthesis run of section 2.2, with the 13 units of
-the core kept as modules, were run on the same RTL. The following table gives
-the figures. Both variants pass both seeds, the two seeds taking 72 s (A) and
-104 s (B) wall. The figures equal those of the netlists of release 1.1, except
-the known RTL bits of seed 2 in variant A (479,054 against 478,798).
+The netlists of both synthesis runs of section 2.2, with the 13 units of the
+core kept as modules, were run on the same RTL, and gave the same figures,
+which the following table gives. Both variants pass both seeds, the two seeds
+taking 72 s (A) and 104 s (B) wall on the netlists of the first run. The
+figures equal those of the netlists of release 1.1, except the known RTL bits
+of seed 2 in variant A (479,054 against 478,798).
 
 ==================================================  ===================  =======================
 Run (``make gls``)                                  Variant A            Variant B
@@ -620,8 +618,6 @@ the whole block and its GDS                 the timing between the units rests o
 Whole layout of variant A to the end        Detailed route did not close (section 4)
 Whole layout of variant B                   Laid out unit by unit only (section 4)
 Proof of a whole routed netlist             No whole layout finished detailed route
-Netlist simulation of the second            Its netlists gave the same figures as those
-synthesis run                               of the first, which were run (section 7)
 Byte comparison of the two synthesis runs   The netlists of the first run were not kept
                                             (section 2.1)
 ``make equiv-planted`` on variant B         Run on the current netlist of variant A only
