@@ -229,7 +229,7 @@ The failing tests stay in the suite and are listed in `dv/known_issues.txt`.
 - `elided_two_writes` (both variants, seeds 1 and 4) fails its own situation check and no check of the design. With the overdue candidate promoted first, a wake judged from a restarting write while an aged candidate waits needs two slots freed in one cycle, and its program no longer reaches that. Two rewritten programs did not reach it either. The list excuses these four runs only while the situation check is their sole failure, so a failure of any design check in them fails `make test` and CI.
 - Review case S30: the 4-cycle wake bound does not count a slot that the overdue candidate takes as free for the woken warp (Malvasia-WS Interface Specification, section 9.4), so a woken warp can wait longer than 4 cycles while single slots free and aged candidates wait. This is narrower than the requirement's wording, and it is what bounds the wait of aged candidates.
 - Review case S28: a warp without an instruction buffer head is restarted as a wake candidate by each of its load or SFU writes, because the pool cannot tell which result its head reads. Its 4-cycle wake bound therefore runs from its last write before the head arrives (section 9.4), not from the write its head reads, and a wake candidate that entered between the two writes can take a freed slot first (`release_restart_order`, variant A, seed 2).
-- The 16-cycle issue bound of section 9.4 is exempt in every cycle in which no collector of the warp's scheduler is free or the place limits leave no place of its pipe. Places turn over in 4 cycles or more, so warps that need them can wait longer than 16 cycles: up to 18 in `cap_load_share` (variant A), 17 in `lsu_place_barrier` and 138 in `sfu_slow` (variant B), where 16 warps share an SFU that answers after 40 cycles. Such waits are bounded by the ready-cycle bound instead, which counts only the cycles in which the warp is ready in every respect and has no exemption.
+- The 16-cycle issue bound of section 9.4 is exempt in every cycle in which no collector of the warp's scheduler is free or the place limits leave no place of its pipe. A place turns over no faster than a collector, so warps that need places can wait longer than 16 cycles: up to 18 in `cap_load_share` (variant A), 17 in `lsu_place_barrier` and 138 in `sfu_slow` (variant B), where 16 warps share an SFU that answers after 40 cycles. Such waits are bounded by the ready-cycle bound instead, which counts only the cycles in which the warp is ready in every respect and has no exemption.
 - `lsu_place_barrier` checks that its situation is reached by counting waits longer than 16 cycles that only the place limits exempt, and the longest is 17 cycles. A change of timing elsewhere can make the test miss its situation and fail, although the design is right.
 - The bound on the wait of a promotion candidate is counted in cycles with a free slot of its scheduler, not in cycles. Launch candidates still wait up to 14,303 cycles (`fetch_saturation`, A) while the active warps keep their slots. Every warp completes once the warps ahead of it leave.
 - The write bound of the result buffers (section 13) is proved only at 8 entries. At the sizes of the variants the proofs did not close, and the bound is checked by assertion in simulation.
@@ -320,7 +320,7 @@ The following table summarizes the other checks of the LSU.
 |----------------------------------------|--------|
 | Lint and elaboration (`make lint BLOCK=lsu`, `make elab BLOCK=lsu`) | Clean with Verilator `-Wall`, slang and the elaboration checks |
 | Tests (`make test BLOCK=lsu`)          | All 74 runs pass: 71 top-level runs of 34 tests and the bank scheduler unit testbench, with every bound checker on |
-| Joint test (`make test BLOCK=ws ONLY='^joint_'`) | All 11 runs pass, in both variants of Malvasia-WS except `joint_random_faults` (variant A), with the core's reference model and checks and the LSU's bound checkers on: random programs over shared and global memory, barriers between storing and loading warps, load errors from AXI and the ALU-busy condition above |
+| Joint test (`make test BLOCK=ws ONLY='^joint_'`) | All 11 runs pass, in both variants of Malvasia-WS (`joint_random_faults` in variant A only), with the core's reference model and checks and the LSU's bound checkers on: random programs over shared and global memory, barriers between storing and loading warps, load errors from AXI and the ALU-busy condition above |
 | Coverage (`make coverage BLOCK=lsu`)   | 100 % of lines (506 of 506) and branches (185 of 185) of the LSU units with no exclusion, and all 46 cover points of the LSU Verification Plan, among them each meeting of the ordering table, every table full and each error kind |
 | Formal (`make formal BLOCK=lsu`)       | The bank scheduler serves every active lane exactly once, one whole row of each bank that still has lanes per pass (k-induction, lanes 0 to 5 active), from which the bound of as many passes as the busiest bank has rows follows on paper; the pass count itself is checked by assertion in simulation. The hazard rule, read ID ownership (line tracker and AXI manager) and the load assembly (every load answered exactly once after all its parts) are bounded proofs to depth 8, on 4 read IDs and 4 tags. `make formal-planted BLOCK=lsu` catches a planted fault in each. The same properties run as checker assertions in every test |
 | Protocol models (`make model`)         | The message model (132,832 states) and the cycle model (1,534,708 states) pass with no error or deadlock, and 8 planted copies each give a counterexample |
