@@ -1298,12 +1298,12 @@ target is missed.
 
 The figures below were measured by ``make test`` on the simulator, seed 1
 unless stated, in one run of ``.ci/run`` on a clean clone of the release 1.2
-tree with an empty home folder. The run passed in 19 min 22 s on 8 cores
-shared with layout runs. ``make test`` passed 313 runs of both blocks, the
-unit testbenches and the joint tests among them, and the four failing runs,
-``elided_two_writes`` in both variants at seeds 1 and 4, were reported as
-known, each with its situation check as its sole failure. The following table
-gives the performance figures.
+tree with an empty home folder. The run passed in 16 min 37 s on 8 cores.
+``make test`` passed 313 runs of both blocks, the unit testbenches and the
+joint tests among them, and the four failing runs, ``elided_two_writes`` in
+both variants at seeds 1 and 4, were reported as known, each with its
+situation check as its sole failure. The following table gives the performance
+figures.
 
 =========================  ===========  ================  ================
 Test                       Target       Variant A         Variant B

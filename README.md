@@ -151,8 +151,7 @@ top module (`mws_lsu_glue`).
 variant, and `TEST_JOBS=2` limits the parallel runs. The targets from `synth`
 on take `VARIANT=a` or `VARIANT=b`, and `pnr` needs the netlist that `make
 synth` wrote for the same variant. On the tree of release 1.2, in a clean
-clone with an empty home folder, `.ci/run` passed in 19 min 22 s on 8 cores
-that it shared with layout runs.
+clone with an empty home folder, `.ci/run` passed in 16 min 37 s on 8 cores.
 
 ## Measured results
 
