@@ -831,15 +831,11 @@ module mws_tb_pool_check
   function automatic bit lacks_only_collector(int w);
     int unsigned s;
     decoded_t    head;
-    pipe_t       behind;
     if (w < 0 || trace.warp_ready[w]) return 1'b0;
     s    = scheduler_of(w);
     head = decode_at(head_pc[w]);
     if (!head.legal || head.control || collectors_held(s) < COLL_PER_SCHED) return 1'b0;
-    behind = follows(w);
-    if ((head.sfu || behind == PIPE_SFU) && !place_available(s, PIPE_SFU)) return 1'b0;
-    if ((head.load || head.store || behind == PIPE_LSU) && !place_available(s, PIPE_LSU))
-      return 1'b0;
+    if (places_saturated(w, head)) return 1'b0;
     return !head.load || tag_offered(s) &&
         (tag_holder < 0 || tag_holder == w || scheduler_of(tag_holder) != s);
   endfunction
@@ -1334,6 +1330,8 @@ module mws_tb_pool_check
       for (int w = 0; w < NUM_WARPS; w++) begin
         decoded_t head;
         bit       over;
+        bit       pipe_full;
+        bit       colls_full;
         if (!trace.warp_active[w] || !trace.warp_dep_ready[w] || !issue_enable) begin
           dep_wait[w]    = 0;
           pipe_wait[w]   = 0;
@@ -1341,8 +1339,10 @@ module mws_tb_pool_check
           quota_starved[w] = 1'b0;
           continue;
         end
-        head = decode_at(head_pc[w]);
-        over = 1'b0;
+        head       = decode_at(head_pc[w]);
+        over       = 1'b0;
+        pipe_full  = pipe_saturated(w, head);
+        colls_full = head.legal && !head.control && collectors_saturated(w);
         if (!issued_now[w] && long_places(scheduler_of(w)) >= LONG_PLACES &&
             (needs_place(w, head, PIPE_SFU) && places(scheduler_of(w), PIPE_SFU) < PIPE_PLACES ||
              needs_place(w, head, PIPE_LSU) && places(scheduler_of(w), PIPE_LSU) < PIPE_PLACES))
@@ -1350,7 +1350,7 @@ module mws_tb_pool_check
           cap_refusals++;
           cover_cap_refused = 1'b1;
         end
-        if (issued_now[w] || pipe_saturated(w, head)) begin
+        if (issued_now[w] || pipe_full) begin
           pipe_wait[w] = 0;
         end else begin
           pipe_wait[w]++;
@@ -1375,9 +1375,8 @@ module mws_tb_pool_check
           end
           dep_wait[w]      = 0;
           quota_starved[w] = 1'b0;
-        end else if (pipe_saturated(w, head) || head.legal && !head.control && collectors_saturated(w))
-        begin
-          if (!pipe_saturated(w, head) && dep_wait[w] >= STARVE_CYCLES) begin
+        end else if (pipe_full || colls_full) begin
+          if (!pipe_full && dep_wait[w] >= STARVE_CYCLES) begin
             collector_full_windows++;
             cover_collectors_full = 1'b1;
           end
@@ -1394,8 +1393,7 @@ module mws_tb_pool_check
         end
 
         // Waits over the bound that the place clause alone exempts
-        if (issued_now[w] || port_saturated(w, head) ||
-            head.legal && !head.control && collectors_saturated(w)) begin
+        if (issued_now[w] || port_saturated(w, head) || colls_full) begin
           place_wait[w] = 0;
         end else begin
           place_wait[w]++;
