@@ -82,6 +82,11 @@ def unit_bench(name, root="."):
     return os.path.relpath(lists[0], root), os.path.basename(benches[0])[:-3]
 
 
+def plusargs(flags):
+    """The options of a test list entry that go to the simulator as they are."""
+    return [flag for flag in flags if flag.startswith("+")]
+
+
 def templates(entries):
     """Simulator command templates of the make include, for these runs."""
     names = {"MWS_UNIT_SIM_CMD" if e[0].startswith("unit:") else
@@ -106,10 +111,9 @@ def command(entry, commands, root="."):
                     "MWS_JOINT_SIM_CMD" if "joint" in flags else "MWS_SIM_CMD"]
     if "random_state" in flags:
         text += " " + commands["MWS_LSU_SIM_RANDOM_INIT" if lsu else "MWS_SIM_RANDOM_INIT"]
-    plusargs = " ".join(flag for flag in flags if flag.startswith("+"))
     return (text.replace("{variant_index}", VARIANT_INDEX[variant])
             .replace("{variant}", variant).replace("{test}", test)
-            .replace("{seed}", seed).replace("{plusargs}", plusargs))
+            .replace("{seed}", seed).replace("{plusargs}", " ".join(plusargs(flags))))
 
 
 # -----------------------------------------------------------------------------

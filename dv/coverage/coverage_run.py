@@ -16,7 +16,7 @@ import sys
 sys.dont_write_bytecode = True
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
-from testbench import VARIANT_INDEX, outcome, read_known, read_list, run  # noqa
+from testbench import VARIANT_INDEX, outcome, plusargs, read_known, read_list, run  # noqa
 
 # Lint findings are left to the lint target, so warnings do not stop the build.
 # The unique initial values only take effect with +verilator+rand+reset+2 at run
@@ -69,7 +69,7 @@ def simulate(entry, binary, folder, timeout, known):
     command = [binary, f"+test={test}", f"+seed={seed}", f"+verilator+coverage+file+{stem}.dat"]
     if variant != "lsu":
         command.append("+cases=dv/tests/cases")
-    command += [flag for flag in flags if flag.startswith("+")]
+    command += plusargs(flags)
     if "random_state" in flags:
         command += ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     code, elapsed, text = run(command, stem + ".log", timeout, cwd=ROOT)
