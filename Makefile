@@ -212,7 +212,7 @@ endif
 
 check-variant:
 	$(if $(filter-out 1,$(words $(IMPL_BLOCKS))),$(error this target takes one block: VARIANT=a, VARIANT=b or BLOCK=lsu))
-	$(if $(filter $(IMPL_BLOCKS),$(VARIANTS) lsu),,$(error VARIANT must be one of: $(VARIANTS)))
+	$(if $(filter-out $(VARIANTS),$(VARIANT)),$(error VARIANT must be one of: $(VARIANTS)))
 	$(if $(filter-out $(UNITS),$(UNIT)),$(error UNIT must be one of: $(UNITS)))
 
 # -----------------------------------------------------------------------------
@@ -230,12 +230,14 @@ endif
 # -----------------------------------------------------------------------------
 # Layout unit by unit, not run in CI (PNR_TARGET picks the last stage)
 # -----------------------------------------------------------------------------
-# Each block is far above the 40,000 cells that the flow takes whole, so make
-# pnr lays out every unit of each block on its own, and the cells of its top
-# module outside the units as one more unit (mws_glue, mws_lsu_glue), then
-# runs the sign-off checks on every layout. PNR_JOBS layouts run at once,
-# largest netlist first. UNIT=mws_fetch lays out one unit. A layout starts over
-# when its netlist or a layout setting has changed since it began.
+# Each block is far above the 40,000 cells that the requirements allow whole,
+# so make pnr lays out every unit of each block on its own, and the cells of
+# its top module outside the units as one more unit (mws_glue, mws_lsu_glue).
+# PNR_JOBS layouts run at once, largest netlist first. Then, for each block, it
+# runs the sign-off checks on every layout, the three proofs that together take
+# each routed block to the RTL, and the netlist simulation. UNIT=mws_fetch lays
+# out one unit and runs its checks and its routed-netlist proof alone. A layout
+# starts over when its netlist or a layout setting has changed since it began.
 PNR_JOBS     ?= 3
 UNITS         = $(SYN_UNITS) $(GLUE)
 GLUE_LEFS     = $(FLOW_HOME)/platforms/asap7/lef/asap7sc7p5t_28_R_1x_220121a.lef \
@@ -251,6 +253,9 @@ PNR_SETTINGS  = syn/config.mk syn/mws.sdc $(sort $(wildcard syn/*.tcl))
 impl_units = $(if $(UNIT),$(UNIT),$(if $(filter lsu,$(1)),$(LSU_SYN_KEEP_UNITS) mws_lsu_glue,$(SYN_KEEP_UNITS) mws_glue))
 LAYOUTS    = $(foreach block,$(IMPL_BLOCKS),$(foreach unit,$(call impl_units,$(block)),$(block):$(unit):$(BUILD)/syn/$(block)/units/$(unit).v))
 
+# Steps after the layouts, for each block
+PNR_STEPS  = pnr-check $(if $(UNIT),equiv-pnr,equiv gls)
+
 $(SYN_NETLIST):
 	@echo "missing $@: run make synth $(if $(filter lsu,$(BLOCK)),BLOCK=lsu,VARIANT=$(VARIANT)) first"; exit 1
 
@@ -265,14 +270,16 @@ pnr: check-tools
 	  $(IMPL_ARGS); \
 	  $(MAKE) --no-print-directory pnr-netlists $$args || exit 1; \
 	done
-	@mkdir -p $(BUILD)/pnr/logs; status=0; \
+	@mkdir -p $(BUILD)/pnr/logs; failed=""; \
 	python3 syn/run_layouts.py --make "$(MAKE)" --target pnr-layout --jobs $(PNR_JOBS) \
-	  --logs $(BUILD)/pnr/logs $(LAYOUTS) || status=1; \
+	  --logs $(BUILD)/pnr/logs $(LAYOUTS) || failed="layouts"; \
 	for block in $(IMPL_BLOCKS); do \
 	  $(IMPL_ARGS); \
-	  $(MAKE) --no-print-directory pnr-check $$args || status=1; \
+	  for step in $(PNR_STEPS); do \
+	    $(MAKE) --no-print-directory $$step $$args $(if $(UNIT),UNIT=$(UNIT)) || failed="$$failed $$step:$$block"; \
+	  done; \
 	done; \
-	test $$status = 0 || { echo "pnr failed: see the lines above"; exit 1; }
+	test -z "$$failed" || { echo "pnr failed: $$failed"; exit 1; }
 
 # Unit netlists of one block
 pnr-netlists: check-variant $(foreach unit,$(PNR_BLOCKS),$(call unit_netlist,$(unit)))
@@ -298,7 +305,7 @@ pnr-layout: check-tools check-variant $(if $(UNIT),$(call unit_netlist,$(UNIT)))
 ifeq ($(words $(IMPL_BLOCKS)),1)
 
 # Every unit of the block, or UNIT alone
-pnr-check: check-variant
+pnr-check: check-variant $(foreach block,$(PNR_BLOCKS),$(call unit_netlist,$(block)))
 	python3 syn/check_layout.py --sdc syn/mws.sdc $(foreach file,$(PNR_SETTINGS),--setting $(file)) \
 	  $(foreach block,$(PNR_BLOCKS),$(call block_dir,$(block)):$(block):$(call unit_netlist,$(block)))
 

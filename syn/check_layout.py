@@ -14,13 +14,16 @@ changed since it began.
 
 import argparse
 import hashlib
+import math
 import os
 import re
 import sys
 
 EXCEPTIONS = ("set_false_path", "set_multicycle_path", "set_max_delay", "set_min_delay",
               "set_clock_groups", "set_disable_timing", "set_case_analysis")
-SECTIONS = ("timing", "nets", "ports", "drc", "end")
+SECTIONS = ("timing", "constraints", "nets", "ports", "drc", "end")
+GAPS = ("no_clock", "unconstrained_endpoints", "loops", "generated_clocks",
+        "no_input_delay", "no_output_delay", "multiple_clock")
 CORNERS = ("WC", "BC")
 CLOCK_PERIOD = 3000.0
 REGISTER = re.compile(r"^\s*(?:DFF|DHL|DLL|SDF|ICG|ASYNC_DFF)\w*_ASAP7_75t_\w+\s|^\s*fake(?:regfile|ram)\w*\s", re.M)
@@ -80,14 +83,10 @@ def hold_budget(source_sdc):
     leave unchecked where one drives the other, because each block times its
     side against the other's figure.
     """
-    text = read_text(source_sdc)
-    figures = dict(re.findall(r"^set\s+(input_delay_min|output_delay_min)\s+(\S+)", text, re.M))
-    uncertainty = re.search(r"^set_clock_uncertainty\s+(\S+)", text, re.M)
-    try:
-        return (float(figures["input_delay_min"]) + float(figures["output_delay_min"])
-                - float(uncertainty.group(1)))
-    except (KeyError, AttributeError, ValueError):
+    figures = source_figures(source_sdc)
+    if figures is None:
         return None
+    return figures["input_delay_min"] + figures["output_delay_min"] - figures["uncertainty"]
 
 
 def count_violations(report):
@@ -172,6 +171,109 @@ def check_inputs(check, label, folder, netlist, settings):
                  if not stale else "; ".join(stale[:3]))
 
 
+def source_figures(source_sdc):
+    """Port delays and clock uncertainty of the source constraints, or None."""
+    text = read_text(source_sdc)
+    figures = dict(re.findall(r"^set\s+((?:input|output)_delay_(?:min|max))\s+(\S+)", text, re.M))
+    uncertainty = re.search(r"^set_clock_uncertainty\s+(\S+)", text, re.M)
+    try:
+        result = {name: float(figures[name]) for name in
+                  ("input_delay_min", "input_delay_max", "output_delay_min", "output_delay_max")}
+        result["uncertainty"] = float(uncertainty.group(1))
+    except (KeyError, AttributeError, ValueError):
+        return None
+    return result
+
+
+def same(value, figure):
+    try:
+        return abs(float(value) - figure) < 1e-3
+    except ValueError:
+        return False
+
+
+def check_constraints(check, label, commands, ports, registers, source_sdc):
+    """The layout's final constraints against the requirement and the source.
+
+    The clock must be clk on port clk at the clock of the requirements, every
+    uncertainty and port delay must have the figure of the source constraints,
+    with a minimum and a maximum on every port but the clock, the clock must
+    be propagated where there is a tree, and no other kind of constraint may
+    appear but the exceptions, which are judged on their own.
+    """
+    figures = source_figures(source_sdc)
+    if figures is None:
+        check.result(f"{label} constraints", False,
+                     "no port delay or clock uncertainty figures in the source constraints")
+        return
+    allowed = ("current_design", "create_clock", "set_clock_uncertainty", "set_propagated_clock",
+               "set_input_delay", "set_output_delay") + EXCEPTIONS
+    others = sorted({command.split()[0] for command, _ in commands} - set(allowed))
+    check.result(f"{label} constraint kinds", not others,
+                 "clock, uncertainty and port delays only" if not others else
+                 "not in the source: " + ", ".join(others))
+
+    clocks = [command for command, _ in commands if command.split()[0] == "create_clock"]
+    clock_ok = False
+    if len(clocks) == 1:
+        period = re.search(r"-period\s+(\S+)", clocks[0])
+        clock_ok = (re.search(r"-name clk\b", clocks[0]) is not None and period is not None
+                    and same(period.group(1), CLOCK_PERIOD)
+                    and re.search(r"\[get_ports \{?clk\}?\]", clocks[0]) is not None)
+    check.result(f"{label} clock", clock_ok,
+                 f"clk on port clk at {CLOCK_PERIOD:.0f} ps" if clock_ok else
+                 f"{len(clocks)} clocks, not one clk on port clk at {CLOCK_PERIOD:.0f} ps")
+
+    margins = [command.split() for command, _ in commands
+               if command.split()[0] == "set_clock_uncertainty"]
+    margin_ok = bool(margins) and all(len(words) > 1 and same(words[1], figures["uncertainty"])
+                                      for words in margins)
+    check.result(f"{label} clock uncertainty", margin_ok,
+                 f"{figures['uncertainty']:.1f} ps as in the source" if margin_ok else
+                 "missing or not " + f"{figures['uncertainty']:.1f} ps: "
+                 + "; ".join(" ".join(words[:2]) for words in margins[:2]))
+
+    if registers:
+        propagated = any(command.split()[0] == "set_propagated_clock" and "clk" in command
+                         for command, _ in commands)
+        check.result(f"{label} propagated clock", propagated,
+                     "clk timed through its tree" if propagated else "clk left ideal")
+
+    delays = {}
+    unreadable = []
+    wrong = []
+    for command, _ in commands:
+        words = command.split()
+        if words[0] not in ("set_input_delay", "set_output_delay"):
+            continue
+        names = port_names(command)
+        if names is None or len(words) < 2:
+            unreadable.append(command)
+            continue
+        limits = [kind for kind in ("min", "max") if f"-{kind}" in words] or ["min", "max"]
+        side = "input" if words[0] == "set_input_delay" else "output"
+        for kind in limits:
+            if not same(words[1], figures[f"{side}_delay_{kind}"]):
+                wrong.append(f"{side} {kind} {words[1]} on {names[0]}")
+            for name in names:
+                delays.setdefault((words[0], name), set()).add(kind)
+    if unreadable:
+        check.result(f"{label} port delays", False, f"unparsed line: {unreadable[0][:80]}")
+        return
+    lacking = []
+    for direction, name in ports:
+        if name == "clk":
+            continue
+        command = "set_input_delay" if direction == "input" else "set_output_delay"
+        if delays.get((command, name), set()) != {"min", "max"}:
+            lacking.append(name)
+    check.result(f"{label} port delays", bool(ports) and not lacking and not wrong,
+                 f"{len(ports) - 1 - len(lacking)} of {len(ports) - 1} ports with min and max"
+                 + (f", first lacking {lacking[0]}" if lacking else "")
+                 + (f", {len(wrong)} delays not of the source, first {wrong[0]}" if wrong else
+                    ", each of the source's figure"))
+
+
 def check_layout(check, folder, block, source_sdc, source_exceptions):
     label = block
     reports = os.path.join(folder, "reports", "asap7", block, "base")
@@ -181,6 +283,8 @@ def check_layout(check, folder, block, source_sdc, source_exceptions):
         "sdc": os.path.join(reports, "6_signoff.sdc"),
         "drc": os.path.join(reports, "5_route_drc.rpt"),
         "final_drc": os.path.join(reports, "6_drc.rpt"),
+        "gaps": os.path.join(reports, "6_signoff_gaps.rpt"),
+        "odb": os.path.join(results, "6_final.odb"),
         "netlist": os.path.join(results, "6_final.v"),
         "gds": os.path.join(results, "6_final.gds"),
     }
@@ -188,6 +292,10 @@ def check_layout(check, folder, block, source_sdc, source_exceptions):
     check.result(f"{label} reports", not missing,
                  "all present" if not missing else "missing " + ", ".join(missing))
     if missing:
+        return
+    # The sign-off report is written after the final layout, in the same step
+    if os.path.getmtime(files["signoff"]) < os.path.getmtime(files["odb"]):
+        check.result(f"{label} report order", False, "6_signoff.rpt is older than 6_final.odb")
         return
 
     # A block without registers is timed port to port alone
@@ -198,7 +306,7 @@ def check_layout(check, folder, block, source_sdc, source_exceptions):
     sections = re.findall(r"^section (\w+)$", text, re.M)
     absent = [name for name in SECTIONS if name not in sections]
     check.result(f"{label} report sections", not absent,
-                 "timing, nets, ports, drc" if not absent else "missing " + ", ".join(absent))
+                 ", ".join(SECTIONS[:-1]) if not absent else "missing " + ", ".join(absent))
     if absent:
         return
 
@@ -214,10 +322,30 @@ def check_layout(check, folder, block, source_sdc, source_exceptions):
             except ValueError:
                 check.result(f"{label} {kind} at {corner}", False, f"unreadable: {match.group(0)}")
                 continue
-            check.result(f"{label} {kind} at {corner}", worst >= 0 and total >= 0,
+            # A slack of INF means that no path was timed
+            check.result(f"{label} {kind} at {corner}",
+                         math.isfinite(worst) and math.isfinite(total) and worst >= 0 and total >= 0,
                          f"worst slack {worst:.2f} ps, total negative slack {total:.2f} ps")
             if kind == "hold" and not registers:
                 check_hold_through(check, label, corner, worst, source_sdc)
+
+    # Endpoints that fail at any corner, as the timer counts them
+    match = re.search(r"^violations setup (\d+) hold (\d+)$", text, re.M)
+    check.result(f"{label} failing endpoints", match is not None
+                 and match.group(1) == "0" and match.group(2) == "0",
+                 "no line in the report" if match is None else
+                 f"{match.group(1)} setup, {match.group(2)} hold")
+
+    # Gaps in the constraints, each check of the timer giving 0 for none
+    found = dict(re.findall(r"^gap (\w+) ([01])$", text, re.M))
+    unread = [name for name in GAPS if name not in found]
+    gaps = [name for name in GAPS if found.get(name) == "1"]
+    listed = [line for line in read_text(files["gaps"]).splitlines() if line.strip()]
+    check.result(f"{label} constraint gaps", not unread and not gaps and not listed,
+                 f"none of {len(GAPS)} kinds" if not unread and not gaps and not listed else
+                 (f"no line for {', '.join(unread)}" if unread else
+                  f"found {', '.join(gaps)}" if gaps else
+                  f"6_signoff_gaps.rpt lists: {listed[0][:80]}"))
 
     # Routed nets
     match = re.search(r"^nets signal (\d+) unrouted (\d+)$", text, re.M)
@@ -225,8 +353,13 @@ def check_layout(check, folder, block, source_sdc, source_exceptions):
         check.result(f"{label} routed nets", False, "no line in the report")
     else:
         signal, unrouted = int(match.group(1)), int(match.group(2))
-        check.result(f"{label} routed nets", signal > 0 and unrouted == 0,
-                     f"{signal - unrouted} of {signal} signal nets routed")
+        routed = re.search(r"^routed design ([01])$", text, re.M)
+        check.result(f"{label} routed nets", signal > 0 and unrouted == 0
+                     and routed is not None and routed.group(1) == "1",
+                     f"{signal - unrouted} of {signal} signal nets routed, "
+                     + ("no line of the router's own test" if routed is None else
+                        "every pin joined by the router's own test" if routed.group(1) == "1"
+                        else "a pin left unjoined by the router's own test"))
 
     # Router DRC: the count of the final check, its report and the router's own
     # report must all give none. The router's report is empty when it ends clean,
@@ -248,41 +381,10 @@ def check_layout(check, folder, block, source_sdc, source_exceptions):
                   "no violation count in 5_2_route.log")
                  + f", {count_violations(read_text(files['drc']))} in 5_route_drc.rpt")
 
-    # Clock and port delays
+    # Clock, uncertainty and port delays as the source constraints give them
     ports = re.findall(r"^port (input|output|inout) (\S+)$", text, re.M)
     commands = sdc_commands(read_text(files["sdc"]))
-    clock_ok = False
-    delays = {}
-    unreadable = []
-    for command, _ in commands:
-        words = command.split()
-        if words[0] == "create_clock" and re.search(r"-name clk\b", command):
-            period = re.search(r"-period\s+(\S+)", command)
-            clock_ok = period is not None and abs(float(period.group(1)) - CLOCK_PERIOD) < 1e-3
-        if words[0] in ("set_input_delay", "set_output_delay"):
-            names = port_names(command)
-            if names is None:
-                unreadable.append(command)
-                continue
-            limits = [kind for kind in ("min", "max") if f"-{kind}" in words] or ["min", "max"]
-            for name in names:
-                for kind in limits:
-                    delays.setdefault((words[0], name), set()).add(kind)
-    check.result(f"{label} clock", clock_ok, f"clk at {CLOCK_PERIOD:.0f} ps" if clock_ok else
-                 "clk missing or at another period")
-    if unreadable:
-        check.result(f"{label} port delays", False, f"unparsed line: {unreadable[0][:80]}")
-    else:
-        lacking = []
-        for direction, name in ports:
-            if name == "clk":
-                continue
-            command = "set_input_delay" if direction == "input" else "set_output_delay"
-            if delays.get((command, name), set()) != {"min", "max"}:
-                lacking.append(name)
-        check.result(f"{label} port delays", bool(ports) and not lacking,
-                     f"{len(ports) - 1 - len(lacking)} of {len(ports) - 1} ports with min and max"
-                     + (f", first lacking {lacking[0]}" if lacking else ""))
+    check_constraints(check, label, commands, ports, registers, source_sdc)
 
     # No exception beyond those of the source constraints
     final = sum(1 for command, _ in commands if command.split()[0] in EXCEPTIONS)

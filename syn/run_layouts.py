@@ -80,7 +80,7 @@ def main():
     if failed:
         print(f"layouts failed: {' '.join(sorted(failed))}")
         return 1
-    print(f"all {len(queue)} layouts reached the end of the flow")
+    print(f"all {len(queue)} layouts ended without an error")
     return 0
 
 

@@ -31,6 +31,25 @@ puts $signoff [format "violations setup %d hold %d" \
   [sta::endpoint_violation_count max] [sta::endpoint_violation_count min]]
 
 # -----------------------------------------------------------------------------
+# Gaps in the constraints
+# -----------------------------------------------------------------------------
+# A path that no check times has no slack to fail, so each check of the timer
+# for such gaps is run on its own and written as 1 where it found one and 0
+# where it found none: registers without a clock, endpoints without a timing
+# check, combinational loops, derived clocks without a source, ports without a
+# minimum or maximum delay and registers with more than one clock. The check
+# returns 1 when it finds nothing and warns with a count for each gap, which
+# goes to 6_signoff_gaps.rpt.
+puts $signoff "section constraints"
+set gaps_file [file join $::env(REPORTS_DIR) 6_signoff_gaps.rpt]
+close [open $gaps_file w]
+foreach check {no_clock unconstrained_endpoints loops generated_clocks
+               no_input_delay no_output_delay multiple_clock} {
+  set clean [check_setup -verbose -$check >> $gaps_file]
+  puts $signoff [format "gap %s %d" $check [expr {$clean ? 0 : 1}]]
+}
+
+# -----------------------------------------------------------------------------
 # Routed nets
 # -----------------------------------------------------------------------------
 # A signal net with two or more pins and no wire is counted as unrouted.
@@ -51,6 +70,9 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts $signoff [format "nets signal %d unrouted %d" $signal_nets [llength $unrouted_nets]]
+# The router's own test also finds a net whose wire leaves one of its pins
+# unjoined, which the count above does not.
+puts $signoff [format "routed design %d" [expr {[design_is_routed -verbose] ? 1 : 0}]]
 foreach name [lrange $unrouted_nets 0 19] {
   puts $signoff "unrouted $name"
 }
