@@ -171,8 +171,9 @@ model:
 # Implementation blocks
 # -----------------------------------------------------------------------------
 # The targets from synth to gls take the two variants of the core (a, b) and
-# Malvasia-LSU (lsu) in turn. VARIANT=a or VARIANT=b takes one variant,
-# BLOCK=ws both and BLOCK=lsu the LSU alone. UNIT needs one of them.
+# Malvasia-LSU (lsu), in turn but for the layouts of make pnr, which share one
+# queue. VARIANT=a or VARIANT=b takes one variant, BLOCK=ws both and BLOCK=lsu
+# the LSU alone. UNIT needs one of them.
 ifeq ($(BLOCK),lsu)
   IMPL_BLOCKS = lsu
 else ifneq ($(VARIANT),)
@@ -286,17 +287,35 @@ pnr-netlists: check-variant $(foreach unit,$(PNR_BLOCKS),$(call unit_netlist,$(u
 	@:
 
 # Layout of UNIT alone, without the sign-off checks. Its inputs are recorded
-# in the layout's folder, which make pnr-check compares.
-PNR_INPUTS = $(call block_dir,$(UNIT))/inputs.sha256
+# in the layout's folder, which make pnr-check compares: the digests of the
+# netlist and settings, and the variables given on the command line or taken
+# from the environment in place of syn/config.mk, which the check refuses.
+# The flow counts its final stage done once the stage's log exists, even when
+# the stage failed before the sign-off report was complete, so that log is
+# removed then and the stage runs again.
+PNR_INPUTS      = $(call block_dir,$(UNIT))/inputs.sha256
+PNR_REPORTS     = $(call block_dir,$(UNIT))/reports/asap7/$(UNIT)/base
+PNR_RUN_VARS    = BLOCK VARIANT UNIT BUILD PNR_JOBS PNR_CORES PNR_TARGET SYN_THREADS \
+                  EQUIV_THREADS EQUIV_BUDGET GLS_TESTS PLANTED_UNIT PLANTED_CELL TEST_JOBS
+CONFIG_DEFAULTS := $(shell sed -n 's/^export *\([A-Z_]*\) *?=.*/\1/p' syn/config.mk)
+LAYOUT_OVERRIDES = $(strip $(filter-out $(addsuffix =%,$(PNR_RUN_VARS)),$(MAKEOVERRIDES)) \
+                   $(foreach name,$(CONFIG_DEFAULTS),$(if $(filter environment%,$(origin $(name))),$(name)=$($(name)))))
 
 pnr-layout: check-tools check-variant $(if $(UNIT),$(call unit_netlist,$(UNIT)))
 	$(if $(UNIT),,$(error pnr-layout needs UNIT))
 	@mkdir -p $(BUILD)/pnr/$(SYN_NAME)
 	@sha256sum $(call unit_netlist,$(UNIT)) $(PNR_SETTINGS) > $(BUILD)/pnr/$(SYN_NAME)/$(UNIT).inputs
+	@printf 'settings %s\n' '$(subst ','"'"',$(or $(LAYOUT_OVERRIDES),none))' >> $(BUILD)/pnr/$(SYN_NAME)/$(UNIT).inputs
 	@if test -d $(call block_dir,$(UNIT)) && ! cmp -s $(BUILD)/pnr/$(SYN_NAME)/$(UNIT).inputs $(PNR_INPUTS); then \
 	  echo "inputs of $(UNIT) changed: layout starts over"; rm -rf $(call block_dir,$(UNIT)); fi
 	@mkdir -p $(call block_dir,$(UNIT))
 	@mv $(BUILD)/pnr/$(SYN_NAME)/$(UNIT).inputs $(PNR_INPUTS)
+	@if test -f $(call block_dir,$(UNIT))/logs/asap7/$(UNIT)/base/6_report.log \
+	    && { ! grep -qx "section end" $(PNR_REPORTS)/6_signoff.rpt 2>/dev/null \
+	         || ! test -f $(call block_dir,$(UNIT))/results/asap7/$(UNIT)/base/6_final.odb \
+	         || test $(PNR_REPORTS)/6_signoff.rpt -ot $(call block_dir,$(UNIT))/results/asap7/$(UNIT)/base/6_final.odb; }; then \
+	  echo "final stage of $(UNIT) did not finish: it runs again"; \
+	  rm -f $(call block_dir,$(UNIT))/logs/asap7/$(UNIT)/base/6_report.log; fi
 	$(call PNR_CMD,$(UNIT),$(call unit_netlist,$(UNIT)),$(call block_dir,$(UNIT)))
 
 # -----------------------------------------------------------------------------
@@ -307,6 +326,7 @@ ifeq ($(words $(IMPL_BLOCKS)),1)
 # Every unit of the block, or UNIT alone
 pnr-check: check-variant $(foreach block,$(PNR_BLOCKS),$(call unit_netlist,$(block)))
 	python3 syn/check_layout.py --sdc syn/mws.sdc $(foreach file,$(PNR_SETTINGS),--setting $(file)) \
+	  $(if $(UNIT),,--netlist $(SYN_NETLIST) --top $(SYN_TOP) --glue $(GLUE)) \
 	  $(foreach block,$(PNR_BLOCKS),$(call block_dir,$(block)):$(block):$(call unit_netlist,$(block)))
 
 # The routed netlist is proved link by link: the synthesized netlist against

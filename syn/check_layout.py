@@ -7,9 +7,10 @@
 
 Each layout is given as FOLDER:BLOCK:NETLIST, the flow's work folder, the
 block name and the netlist it is laid out from. One line is printed for each
-check. The run fails on a missing report, a missing section, a line that
-cannot be read, any violation, or a layout whose netlist or settings have
-changed since it began.
+check. The run fails on a missing or stale report, a missing section or line,
+a line that cannot be read, any violation, a gap in the constraints, final
+constraints that differ from the source, a unit of the netlist left out, or a
+layout whose netlist or settings have changed since it began.
 """
 
 import argparse
@@ -150,7 +151,11 @@ def check_inputs(check, label, folder, netlist, settings):
         check.result(name, False, "no record of the netlist and settings of the layout")
         return
     recorded = {}
+    overrides = None
     for line in read_text(record).splitlines():
+        if line.startswith("settings "):
+            overrides = line[len("settings "):]
+            continue
         match = re.fullmatch(r"([0-9a-f]{64}) [ *](.+)", line)
         if not match:
             check.result(name, False, f"unparsed line in inputs.sha256: {line[:80]}")
@@ -166,9 +171,13 @@ def check_inputs(check, label, folder, netlist, settings):
             stale.append(f"{path} missing")
         elif file_digest(path) != recorded[path]:
             stale.append(f"{path} changed")
+    if overrides is None:
+        stale.append("no record of the settings given outside syn/config.mk")
+    elif overrides != "none":
+        stale.append(f"laid out with settings outside syn/config.mk: {overrides[:120]}")
     check.result(name, not stale,
-                 f"netlist and {len(settings)} layout settings as when the layout began"
-                 if not stale else "; ".join(stale[:3]))
+                 f"netlist and {len(settings)} layout settings as when the layout began, "
+                 "no other settings" if not stale else "; ".join(stale[:3]))
 
 
 def source_figures(source_sdc):
@@ -217,12 +226,18 @@ def check_constraints(check, label, commands, ports, registers, source_sdc):
     clock_ok = False
     if len(clocks) == 1:
         period = re.search(r"-period\s+(\S+)", clocks[0])
+        # Rising edge at 0 and falling edge at half the period, as the timer
+        # takes a clock without a waveform
+        waveform = re.search(r"-waveform\s+\{([^}]*)\}", clocks[0])
+        edges = waveform.group(1).split() if waveform else ["0", str(CLOCK_PERIOD / 2)]
         clock_ok = (re.search(r"-name clk\b", clocks[0]) is not None and period is not None
                     and same(period.group(1), CLOCK_PERIOD)
+                    and len(edges) == 2 and same(edges[0], 0.0) and same(edges[1], CLOCK_PERIOD / 2)
                     and re.search(r"\[get_ports \{?clk\}?\]", clocks[0]) is not None)
     check.result(f"{label} clock", clock_ok,
                  f"clk on port clk at {CLOCK_PERIOD:.0f} ps" if clock_ok else
-                 f"{len(clocks)} clocks, not one clk on port clk at {CLOCK_PERIOD:.0f} ps")
+                 f"{len(clocks)} clocks, not one clk on port clk at {CLOCK_PERIOD:.0f} ps "
+                 "with the usual waveform")
 
     margins = [command.split() for command, _ in commands
                if command.split()[0] == "set_clock_uncertainty"]
@@ -252,6 +267,8 @@ def check_constraints(check, label, commands, ports, registers, source_sdc):
             continue
         limits = [kind for kind in ("min", "max") if f"-{kind}" in words] or ["min", "max"]
         side = "input" if words[0] == "set_input_delay" else "output"
+        if "-clock_fall" in words:
+            wrong.append(f"{side} delay from the falling edge on {names[0]}")
         for kind in limits:
             if not same(words[1], figures[f"{side}_delay_{kind}"]):
                 wrong.append(f"{side} {kind} {words[1]} on {names[0]}")
@@ -272,6 +289,28 @@ def check_constraints(check, label, commands, ports, registers, source_sdc):
                  + (f", first lacking {lacking[0]}" if lacking else "")
                  + (f", {len(wrong)} delays not of the source, first {wrong[0]}" if wrong else
                     ", each of the source's figure"))
+
+
+def check_units(check, netlist, top, glue, blocks):
+    """Every module of the synthesized netlist but its top must be laid out."""
+    if not os.path.isfile(netlist):
+        check.result("units", False, f"missing {netlist}")
+        return
+    modules = set(re.findall(r"^\s*module\s+(\S+?)\s*[(;#]", read_text(netlist), re.M))
+    if top not in modules:
+        check.result("units", False, f"no module {top} in {netlist}")
+        return
+    units = modules - {top}
+    laid = set(blocks) - {glue}
+    missing = sorted(units - laid)
+    extra = sorted(laid - units)
+    check.result("units", not missing and not extra and glue in blocks,
+                 f"all {len(units)} units of {top} and the glue" if not missing and not extra
+                 and glue in blocks else
+                 "; ".join(filter(None, [
+                     "not laid out: " + ", ".join(missing) if missing else "",
+                     "not units of the netlist: " + ", ".join(extra) if extra else "",
+                     "" if glue in blocks else f"no {glue}"])))
 
 
 def check_layout(check, folder, block, source_sdc, source_exceptions):
@@ -397,6 +436,9 @@ def main():
     parser.add_argument("--sdc", required=True, help="source constraints")
     parser.add_argument("--setting", action="append", required=True, dest="settings",
                         help="a layout setting recorded with each layout, once for each")
+    parser.add_argument("--netlist", help="synthesized netlist whose every unit must be given")
+    parser.add_argument("--top", help="its top module")
+    parser.add_argument("--glue", help="the block of the cells of the top outside the units")
     parser.add_argument("layouts", nargs="+", help="FOLDER:BLOCK:NETLIST")
     args = parser.parse_args()
 
@@ -405,6 +447,9 @@ def main():
         check.result("constraints", False, f"missing {args.sdc}")
         return 1
     source_exceptions = check_exceptions(check, args.sdc, None)
+    if args.netlist:
+        check_units(check, args.netlist, args.top, args.glue,
+                    [layout.split(":")[1] for layout in args.layouts if layout.count(":") == 2])
     for layout in args.layouts:
         fields = layout.split(":")
         if len(fields) != 3:
