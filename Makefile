@@ -231,14 +231,16 @@ endif
 # -----------------------------------------------------------------------------
 # Layout unit by unit, not run in CI (PNR_TARGET picks the last stage)
 # -----------------------------------------------------------------------------
-# Each block is far above the 40,000 cells that the requirements allow whole,
-# so make pnr lays out every unit of each block on its own, and the cells of
-# its top module outside the units as one more unit (mws_glue, mws_lsu_glue).
-# PNR_JOBS layouts run at once, largest netlist first. Then, for each block, it
-# runs the sign-off checks on every layout, the three proofs that together take
-# each routed block to the RTL, and the netlist simulation. UNIT=mws_fetch lays
-# out one unit and runs its checks and its routed-netlist proof alone. A layout
-# starts over when its netlist or a layout setting has changed since it began.
+# Each block is far above 40,000 cells, above which layout runs unit by unit
+# (Malvasia-WS Microarchitecture, section 15), so make pnr lays out every
+# unit of each block on its own, and the cells of its top module outside the
+# units as one more unit (mws_glue, mws_lsu_glue). PNR_JOBS layouts run at
+# once, largest netlist first. Then, for each block, it runs the sign-off
+# checks on every layout, the three proofs that together take each routed
+# block to the RTL, and the netlist simulation. UNIT=mws_fetch lays out one
+# unit and runs its checks and its routed-netlist proof alone. A layout
+# starts over when its netlist or a layout setting has changed since it
+# began.
 PNR_JOBS     ?= 3
 UNITS         = $(SYN_UNITS) $(GLUE)
 GLUE_LEFS     = $(FLOW_HOME)/platforms/asap7/lef/asap7sc7p5t_28_R_1x_220121a.lef \

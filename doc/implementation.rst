@@ -20,15 +20,18 @@ netlists of release 1.1 beside those on the current ones, and sections 2.4,
 2.5 and 4 give earlier runs on earlier RTL, as each of them states.
 
 The following table lists the make targets behind the figures. None of them
-runs in CI. The tools that run each step, and their versions, are listed in
+runs in CI. Without ``VARIANT`` or ``BLOCK`` they take variant A, variant B
+and Malvasia-LSU. The tools that run each step, and their versions, are listed in
 the Malvasia-WS tool flow, section 1.
 
 =====================================  ==================================================
 Target                                 Step
 =====================================  ==================================================
 ``make synth VARIANT=a``               Synthesis of one variant at the slow corner
-``make pnr VARIANT=a UNIT=mws_fetch``  Layout of one unit, or of the glue between units
-``make pnr-units VARIANT=a``           Layout of every unit and of the glue, in turn
+``make pnr VARIANT=a``                 Layout of every unit and of the glue, then the
+                                       sign-off checks, proofs and netlist simulation
+``make pnr VARIANT=a UNIT=mws_fetch``  Layout of one unit, or of the glue between units,
+                                       then its sign-off checks and routed proof
 ``make pnr-check VARIANT=a``           Sign-off checks on the reports of every layout
 ``make equiv-rtl VARIANT=a``           Proof of the synthesized netlist against the RTL
 ``make equiv-glue VARIANT=a``          Proof of the top module against the glue and units
@@ -178,10 +181,24 @@ its own name. ``make pnr VARIANT=a UNIT=mws_fetch`` takes the module of the
 unit out of that netlist with ``syn/unit_netlist.py`` and lays it out with the
 stock flow of OpenROAD-flow-scripts, from ``syn/config.mk`` and
 ``syn/mws.sdc``, at 3.0 ns with the WC and BC corners, in
-``build/pnr/a/mws_fetch``. ``make pnr-units`` runs every unit and the glue in
-turn. Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``), and
-two units get a second hold repair (section 3.7). Section 4 gives the reasons
-for laying out the block unit by unit.
+``build/pnr/a/mws_fetch``. Hold is repaired with a margin of 20 ps
+(``HOLD_SLACK_MARGIN``), and two units get a second hold repair (section 3.7).
+Section 4 gives the reasons for laying out the block unit by unit.
+
+Without ``UNIT``, ``make pnr`` lays out every unit and the glue and then runs
+``make pnr-check`` (section 5), ``make equiv`` (section 6) and ``make gls``
+(section 7) for the block. Without ``VARIANT`` it lays out the 14 blocks of
+each variant and the 9 of Malvasia-LSU, 37 in all, three at a time on 2
+threads each (``PNR_JOBS``, ``PNR_CORES``), largest netlist first, each with
+its log in ``build/pnr/logs``. It fails if a layout ends with an error or a
+check, proof or simulation fails. With ``UNIT`` it runs the sign-off checks
+and the routed proof of that unit alone. Each layout records the digests of
+its netlist and of the layout settings (``syn/config.mk``, ``syn/mws.sdc`` and
+the Tcl hooks of ``syn/``) in its folder. A later call resumes the stages
+already done while they match, and starts the layout over when they differ
+or no record is found. It also records the variables given on the command
+line or taken from the environment in place of ``syn/config.mk``, and
+``make pnr-check`` fails a layout made with any of them.
 
 3.2 Constraints and Port Delays
 -------------------------------
@@ -240,7 +257,7 @@ The cells outside the units sit in the top module itself, 2,363 in variant A
 and 3,702 in B in the current netlists. Most are inverters and buffers on nets
 between units, the reset buffers and the OR of the busy bits of the units.
 They are laid out as one more block,
-``mws_glue`` (``make pnr UNIT=mws_glue``), which ``syn/unit_netlist.py`` writes
+``mws_glue`` (``make pnr VARIANT=a UNIT=mws_glue``), which ``syn/unit_netlist.py`` writes
 from the top module with the unit instances taken out. Every net bit that
 links a glue cell to a unit or to a port of the top becomes a port of the
 block, with the same port delays as a unit. The glue has no register, so its
@@ -321,8 +338,8 @@ Block                Cells    Die           Util.  Setup WC, BC (ps)  Hold WC, B
 Every block of both variants reached the end of the flow and passed
 ``make pnr-check`` and ``make equiv-pnr``, with no router DRC violation, every
 signal net routed and no negative setup or hold slack at WC and BC. Each block
-was checked and proved on its own (``make pnr-check UNIT=...``,
-``make equiv-pnr UNIT=...``). Both glue blocks fit at the utilization of
+was checked and proved on its own (``make pnr-check VARIANT=a UNIT=...``,
+``make equiv-pnr VARIANT=a UNIT=...``, and the same with ``VARIANT=b``). Both glue blocks fit at the utilization of
 section 3.3. The tightest setup slack is that of ``mws_issue`` (+22.6 ps in A,
 +117.5 ps in B at WC), on paths from the collector inputs (``coll.free`` in A,
 ``coll.holds_lsu`` in B) to the issue outputs (``issue.stall`` and
@@ -379,8 +396,8 @@ Layout (current netlists)           Hold buffers added     Hold WC, BC (ps)  ``p
 4. Whole Layout of Variant A
 ============================
 
-Before the unit method, variant A was laid out whole twice with ``make pnr``
-(no ``UNIT``). Both runs took the RTL before the registered fetch request
+Before the unit method, variant A was laid out whole twice with the
+whole-block layout target of that time, which no longer exists. Both runs took the RTL before the registered fetch request
 port, counter events and register file write port, synthesized flat at the
 balanced goal.
 
@@ -395,7 +412,7 @@ sixth iteration, after 57 minutes, with violations left. The following table
 gives its figures up to that point.
 
 ====================================================  ============================
-Figure (``make pnr VARIANT=a``, second whole layout)  Value
+Figure (second whole layout)                          Value
 ====================================================  ============================
 Die, utilization after global route                   423 x 423 um, 44 %
 Hold buffers inserted (clock tree, global route)      29,232 and 2,366
@@ -418,23 +435,55 @@ minutes to reach detailed route and did not close there, and variant B has
 5. Sign-off Checks
 ==================
 
-``make pnr-check`` runs ``syn/check_layout.py`` over every unit of a variant,
-or over ``UNIT`` alone. The following table lists the conditions on which it
+``make pnr-check`` runs ``syn/check_layout.py`` over every unit and the glue
+of each block it takes, or over ``UNIT`` alone. It reads the reports that ``syn/signoff.tcl`` writes at
+the end of each layout, the router's log and report, and the final
+constraints of the layout, which it compares with the 3.0 ns clock and
+with ``syn/mws.sdc``. The following table lists the conditions on which it
 fails a layout.
 
 =================================  ================================================
 Check                              Fails on
 =================================  ================================================
-Reports                            A missing report or report section
-Timing                             Negative setup or hold slack at WC or BC
-Routing                            A signal net not routed
+Source constraints                 ``syn/mws.sdc`` missing or without its port
+                                   delay and uncertainty figures
+Units                              A module of the synthesized netlist that is not
+                                   laid out, or no glue block (every block taken)
+Inputs                             A netlist or layout setting that changed after
+                                   the layout began, no readable record of them,
+                                   or a layout made with variables given outside
+                                   ``syn/config.mk``
+Reports                            A missing report, result or report section, a
+                                   line missing or unreadable, or a sign-off
+                                   report older than the final layout
+Timing                             Negative setup or hold slack at WC or BC, a
+                                   slack of INF (no path timed), or an endpoint
+                                   that the timer counts as failing
+Hold through a block               In a block without registers, a least delay
+                                   from an input to an output below the hold that
+                                   the port delays leave between blocks
+                                   (section 3.2)
+Constraint gaps                    A register without a clock or with two, an
+                                   endpoint without a timing check, a loop, a
+                                   derived clock without a source, or a port
+                                   without a minimum or a maximum delay, as the
+                                   timer's checks for such gaps find them
+Routing                            A signal net without a wire, or a pin left
+                                   unjoined by the router's own test
 Router DRC                         A violation left by the router, by the count
                                    of its log and of its report
 Final DRC                          A violation found by a design rule check of the
                                    final layout (``syn/signoff.tcl``)
-Clock                              A period other than 3.0 ns
+Clock                              Other than one clock ``clk`` on port ``clk``
+                                   at 3.0 ns, propagated through its tree where
+                                   the block has registers
+Clock uncertainty                  A figure other than that of the constraints
 Port delays                        A port without both a minimum and a maximum
-                                   delay
+                                   delay, or a delay other than the figure of the
+                                   constraints
+Constraint kinds                   A kind of constraint other than the clock, its
+                                   uncertainty and propagation, the port delays
+                                   and the timing exceptions
 Timing exceptions                  An exception that is not in the constraints
                                    with its reason
 =================================  ================================================

@@ -21,12 +21,15 @@ takes ``BLOCK=lsu`` in place of ``VARIANT``, and none of them runs in CI.
 Target                                         Step
 =============================================  ==================================================
 ``make synth BLOCK=lsu``                       Synthesis at the slow corner
-``make pnr BLOCK=lsu UNIT=mws_lsu_tracker``    Layout of one unit, or of the glue between units
-``make pnr-units BLOCK=lsu``                   Layout of every unit and of the glue, in turn
+``make pnr BLOCK=lsu``                         Layout of every unit and of the glue, then the
+                                               sign-off checks, proofs and netlist simulation
+``make pnr BLOCK=lsu UNIT=mws_lsu_tracker``    Layout of one unit, or of the glue between units,
+                                               then its sign-off checks and routed proof
 ``make pnr-check BLOCK=lsu``                   Sign-off checks on the reports of every layout
 ``make equiv-rtl BLOCK=lsu``                   Proof of the synthesized netlist against the RTL
 ``make equiv-glue BLOCK=lsu``                  Proof of the top module against the glue and units
 ``make equiv-pnr BLOCK=lsu``                   Proof of each routed block against its module
+``make equiv BLOCK=lsu``                       The three proofs, in turn
 ``make equiv-planted BLOCK=lsu``               Unit proof on a copy with one planted fault
 ``make gls BLOCK=lsu``                         Netlist simulation of LSU top-level tests
 =============================================  ==================================================
@@ -118,15 +121,17 @@ The cell count and area of the shared memory include its 32 macros.
 3.1 Method
 ----------
 
-With 162,004 cells the block is well above the size that the requirements
-allow to be laid out whole (about 40,000 cells), so it is laid out unit by
-unit as the core is. ``make pnr BLOCK=lsu UNIT=mws_lsu_tracker`` takes the
+With 162,004 cells the block is well above 40,000 cells, above which layout
+runs unit by unit (Malvasia-WS Microarchitecture, section 15), so it is laid
+out unit by unit as the core is. ``make pnr BLOCK=lsu UNIT=mws_lsu_tracker`` takes the
 module of the unit out of the synthesized netlist with
 ``syn/unit_netlist.py`` and lays it out with the stock flow of
 OpenROAD-flow-scripts, from the same ``syn/config.mk`` and ``syn/mws.sdc`` as
 the core, at 3.0 ns with the WC and BC corners. The cells of the top module
-outside the units form one more block, ``mws_lsu_glue``. The block was not
-laid out whole.
+outside the units form one more block, ``mws_lsu_glue``. ``make pnr
+BLOCK=lsu`` lays out the nine blocks and then runs the checks, proofs and
+netlist simulation of the LSU, as for the core (Malvasia-WS Synthesis and
+Layout Report, section 3.1). The block was not laid out whole.
 
 3.2 Constraints
 ---------------
@@ -223,11 +228,17 @@ passed with a BC hold slack of +6.5 ps and +5.2 ps.
 
 ``make pnr-check BLOCK=lsu`` runs ``syn/check_layout.py`` over every block of
 the LSU, or over ``UNIT`` alone, with the checks of the Malvasia-WS Synthesis
-and Layout Report, section 5. A layout fails on a missing report, negative
-setup or hold slack at WC or BC, an unrouted signal net, a violation of the
-router or of the final design rule check, a clock other than 3.0 ns, a port
-without both a minimum and a maximum delay, or a timing exception that is not
-in the constraints with its reason.
+and Layout Report, section 5. A layout fails on a unit of the netlist left
+out, a netlist or layout setting that changed after the layout began, a
+variable given outside ``syn/config.mk``, a missing, unreadable or stale
+report, negative or INF setup or hold slack at WC or BC, a failing endpoint,
+too little delay through a block without registers, a gap that the timer's
+checks find in the constraints, an unrouted signal net or unjoined pin, a
+violation of the router or of the final design rule check, a clock other than
+one ``clk`` on port ``clk`` at 3.0 ns propagated through its tree, an
+uncertainty or port delay other than that of the constraints, a port without
+both a minimum and a maximum delay, another kind of constraint, or a timing
+exception that is not in the constraints with its reason.
 
 5. Equivalence
 ==============

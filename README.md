@@ -128,31 +128,33 @@ The CI command `.ci/run` runs `lint`, `elab`, `test`, `formal`, `coverage` and
 | `mutants`                         | Each row of `dv/mutants/mutants.tsv`, then of `dv/mutants/lsu_mutants.tsv` for the LSU units enabled in `dv/mutants/lsu_enabled_units.txt`, on a scratch copy of the RTL |
 | `mutants-prove`, `mutants-draw`   | Proofs of surviving mutants with eqy, and the draw of new rows              |
 | `synth`                           | Synthesis at the slow corner of both variants and the LSU, or of one (`make synth VARIANT=a`) |
-| `pnr`                             | Layout of every unit of both variants and the LSU, or of one block (`VARIANT=a`, `BLOCK=lsu`) or unit (`UNIT=mws_fetch`), then `pnr-check` |
-| `pnr-check`                       | Sign-off checks on the reports of finished layouts (`syn/check_layout.py`)  |
+| `pnr`                             | Layout of every unit and glue block, then `pnr-check`, `equiv` and `gls` of each block, or of one unit (`VARIANT=a UNIT=mws_fetch`) with its check and routed proof |
+| `pnr-check`                       | Sign-off checks of finished layouts, their recorded inputs and final constraints (`syn/check_layout.py`) |
 | `equiv-rtl`                       | Proof of the synthesized netlist against the RTL                            |
-| `equiv-glue`                      | Proof of the top module against the glue and the 13 units as black boxes   |
+| `equiv-glue`                      | Proof of the top module against the glue and the units as black boxes      |
 | `equiv-pnr`                       | Proof of each routed block against its synthesized module                   |
 | `equiv`                           | `equiv-rtl`, `equiv-glue` and `equiv-pnr` in turn                            |
 | `equiv-planted`                   | Unit or glue proof on a copy with one planted AND-to-OR fault, which must fail |
-| `gls`                             | Netlist simulation of the smoke test from unknown values                    |
+| `gls`                             | Simulation of the synthesized netlist from unknown values (the smoke test by default) |
 | `model`                           | Protocol models of the LSU (not in CI, needs the Debian package rumur)      |
 
 `lint`, `elab`, `test`, `coverage`, `formal`, `mutants` and `mutants-draw`
 take `BLOCK=ws` or `BLOCK=lsu` to work on one block, and both blocks without
 it. The joint tests run with the core's tests (`make test BLOCK=ws
 ONLY='^joint_'`). The targets from `synth` to `gls` take variant A, variant B
-and Malvasia-LSU in turn, or one of them with `VARIANT=a`, `VARIANT=b` or
-`BLOCK=lsu` (`make synth BLOCK=lsu`, `make pnr BLOCK=lsu
-UNIT=mws_lsu_tracker`), and `BLOCK=ws` takes both variants. Every block is far
-above the 40,000 cells that the flow takes whole, so each is laid out unit by
-unit from one configuration (`syn/config.mk`) and one set of constraints
+and Malvasia-LSU in turn (`make pnr` lays out their units in one queue), or
+one of them with `VARIANT=a`, `VARIANT=b` or `BLOCK=lsu` (`make synth
+BLOCK=lsu`, `make pnr BLOCK=lsu UNIT=mws_lsu_tracker`), and `BLOCK=ws` takes
+both variants. Every block is far above 40,000 cells, above which layout runs
+unit by unit (Malvasia-WS Microarchitecture, section 15), so each is laid out
+from one configuration (`syn/config.mk`) and one set of constraints
 (`syn/mws.sdc`): each unit of its top module on its own, and the cells of the
 top module outside the units as one more block (`mws_glue`, `mws_lsu_glue`).
 `make pnr` runs `PNR_JOBS` layouts at a time (3 by default, each on
-`PNR_CORES` threads, 2 by default), then the sign-off checks of `make
-pnr-check` on every layout, and fails if any layout or check fails. It needs
-the netlists of `make synth`.
+`PNR_CORES` threads, 2 by default, largest netlist first, logs in
+`build/pnr/logs`), then for each block the sign-off checks of `make pnr-check`
+on every layout, `make equiv` and `make gls`, and fails if any layout, check,
+proof or simulation fails. It needs the netlists of `make synth`.
 
 `make test ONLY='regex' VARIANT=a` runs the tests whose names match, in one
 variant, and `TEST_JOBS=2` limits the parallel runs. On the tree of release
@@ -238,7 +240,7 @@ The failing tests stay in the suite and are listed in `dv/known_issues.txt`.
 - The bound on the wait of a promotion candidate is counted in cycles with a free slot of its scheduler, not in cycles. Launch candidates still wait up to 14,303 cycles (`fetch_saturation`, A) while the active warps keep their slots. Every warp completes once the warps ahead of it leave.
 - The write bound of the result buffers (section 13) is proved only at 8 entries. At the sizes of the variants the proofs did not close, and the bound is checked by assertion in simulation.
 - Timing: `make synth` meets 3.0 ns at its default speed goal. At the balanced goal, run on the RTL of release 1.0 only, the path report before buffering failed by 411.0 ps (A) and 220.4 ps (B), on the outcome of the select loop loaded in the selection cycle by the scoreboard, lifecycle, instruction buffer, load tag and fetch units.
-- Layout: the units and the glue are laid out each on its own (`make pnr-units`), but the wires between them, a floorplan of the whole block and its GDS have not been made, so the setup timing between the units rests on the synthesis estimate. The port delays give each unit-to-unit wire its hold budget. Variant A did not close when laid out whole (RTL before release 1.0), and variant B has not been laid out whole.
+- Layout: the units and the glue are laid out each on its own (`make pnr`), but the wires between them, a floorplan of the whole block and its GDS have not been made, so the setup timing between the units rests on the synthesis estimate. The port delays give each unit-to-unit wire its hold budget. Variant A did not close when laid out whole (RTL before release 1.0), and variant B has not been laid out whole.
 
 ## Malvasia-LSU
 
@@ -330,7 +332,7 @@ The following table summarizes the other checks of the LSU.
 | Protocol models (`make model`)         | The message model (132,832 states) and the cycle model (1,534,708 states) pass with no error or deadlock, and 8 planted copies each give a counterexample |
 | Mutants (`make mutants BLOCK=lsu`)     | Of 30 rows (15 in control logic, 15 in data), 27 killed and three (m018, m022, m023) proved equivalent by `make mutants-prove BLOCK=lsu`, with none waived. The rows of every unit run in CI |
 | Synthesis (`make synth BLOCK=lsu`)     | Meets 3.0 ns at the slow corner: 162,004 cells with the 32 macros, 34,648 flip-flops, 35,283 um2 of which 11,008 um2 of macros, period by the layout estimate 1,436 ps, worst slack +605.5 ps before buffering |
-| Layout (`make pnr-units BLOCK=lsu`, `make pnr-check BLOCK=lsu`) | Laid out unit by unit, because the block is far above the 40,000 cells allowed whole: the 8 units and the glue each pass every sign-off check at the 20 ps hold margin, with no router DRC violation, every signal net routed and no negative setup or hold slack at WC and BC. Tightest setup slack +394.8 ps (WC), tightest hold slack +7.6 ps (BC) |
+| Layout (`make pnr BLOCK=lsu`, `make pnr-check BLOCK=lsu`) | Laid out unit by unit, because the block is far above 40,000 cells: the 8 units and the glue each pass every sign-off check at the 20 ps hold margin, with no router DRC violation, every signal net routed and no negative setup or hold slack at WC and BC. Tightest setup slack +394.8 ps (WC), tightest hold slack +7.6 ps (BC) |
 | Equivalence (`make equiv-rtl BLOCK=lsu`, `make equiv-glue BLOCK=lsu`, `make equiv-pnr BLOCK=lsu`) | The synthesized netlist is equivalent to the RTL (all 1,268 output bits and 1,376 macro pins compared), the top module equal to its glue and units, and all 9 routed blocks equal to their synthesized modules. `make equiv-planted BLOCK=lsu` shows a counterexample for a planted fault |
 | Netlist simulation (`make gls BLOCK=lsu`) | `smoke` (seeds 1 and 2), `random_mix`, `reset_mid`, `read_error`, `stray_responses` and `apb_regs` (seed 1) pass on the synthesized netlist from unknown values, with all 11 control outputs known at the end of reset |
 
