@@ -13,9 +13,11 @@ its own.
 
 The figures of sections 2.2, 2.3, 3.6, 6 and 7 were taken on the RTL of
 release 1.2 by the make targets named with them. That RTL was synthesized
-twice, with the same figures (section 2.1). The netlists of both runs were
-proved against the RTL and run in the simulator, and every block of both
-variants was laid out from those of the second. Section 3.7 gives runs on the
+twice, with the same figures, and twice more, with the same netlists byte for
+byte (section 2.1). The netlists of the first two runs were proved against the
+RTL and run in the simulator. From those of the last run, ``make pnr`` laid
+out every block of both variants and then checked, proved and simulated them
+(section 3.6). Section 3.7 gives runs on the
 netlists of release 1.1 beside those on the current ones, and sections 2.4,
 2.5 and 4 give earlier runs on earlier RTL, as each of them states.
 
@@ -57,7 +59,10 @@ in a clean clone gave the same netlist, byte for byte, as the release run. On
 earlier RTL two runs gave the same netlist in each variant. On the current RTL
 a second run of each variant gave the same cells, flip-flops, area and worst
 slack as the first, in the whole netlist and in every unit. The netlists of the
-first run were not kept, so the two were not compared byte for byte.
+first run were not kept, so the two were not compared byte for byte. Two
+further runs of ``make synth`` in clean clones, each taking both variants and
+then Malvasia-LSU on 8 threads, gave the same netlists byte for byte, with the
+figures of section 2.2. The later of them took 13.2 minutes in all.
 
 Two kinds of timing figure are given. The layout estimate covers the whole
 design only. The path report takes ideal clocks and unbuffered nets, and its
@@ -274,44 +279,41 @@ the glue or if two net names would collide.
 
 The following two tables give the figures of each block with the
 constraints of section 3.2 and the hold margin of 20 ps. Every block of both
-variants was laid out from the netlists of section 2.2, those whose RTL did
-not change since release 1.1 or 1.0 included, because synthesis of the whole
-variant changed the module of every unit and the cells of the glue (section
-2.3). The fetch and issue units had been laid out from the netlists of the
-first synthesis run, and their layouts from the second run gave the same
-figures in every column but the wall time.
+variants was laid out by ``make pnr``, run after ``make synth`` in a clean
+clone of this tree with an empty home folder, from netlists with the figures
+of section 2.2. Every unit is laid out from its module of the synthesized
+netlist of the whole variant, those whose RTL did not change since release
+1.1 or 1.0 included, because synthesis of the whole variant changed the module
+of every unit and the cells of the glue (section 2.3).
 
 Cells (without tap and fill cells), die, utilization and wall time are from
-``make pnr`` on 2 threads (``PNR_CORES=2``). The blocks were laid out two at a
-time on the 8-core machine beside other jobs, the first 21 at a load average
-of 1 to 8 and the last 7 (``mws_scoreboard``, ``mws_writeback`` and
-``mws_opc`` of variant B, then ``mws_fetch`` and ``mws_issue`` of both
-variants) at 6 to 58. The wall time is the sum of the times of the flow's
-stages. Each ``make pnr`` took 0.4 to 1.5 minutes more, in the make steps of
-the flow and in ``syn/unit_netlist.py``. The slacks, the router DRC count and
-the routed nets are from ``make pnr-check``, and the proof of the routed
-netlist is from ``make equiv-pnr``. The wires between the blocks are not part
-of any figure here.
+that run, which laid out the 37 blocks of both variants and of Malvasia-LSU
+three at a time on 2 threads each, on the 8-core machine at a load average of
+about 4 to 6, in 32 minutes from the first layout to the last. The wall time
+is the sum of the times of the flow's stages. The slacks, the router DRC
+count and the routed nets are from the ``make pnr-check`` of the same run, and
+the proof of the routed netlist is from its ``make equiv-pnr``. The wires
+between the blocks are not part of any figure here.
 
 The following table gives the blocks of variant A (``VARIANT=a``).
 
 ===================  ======  ============  =====  =================  ================  ===  ================  =======  =============  =============
 Block                Cells   Die           Util.  Setup WC, BC (ps)  Hold WC, BC (ps)  DRC  Nets routed       Wall     ``pnr-check``  ``equiv-pnr``
 ===================  ======  ============  =====  =================  ================  ===  ================  =======  =============  =============
-``mws_fetch``        10,377  56 x 56 um    47 %   +298.1, +735.7     +45.4, +18.2      0    10,749 of 10,749  1.8 min  pass           equal
-``mws_ibuffer``      41,133  97 x 97 um    58 %   +805.7, +978.8     +40.1, +14.7      0    41,363 of 41,363  0.8 min  pass           equal
-``mws_predicate``    33,306  100 x 100 um  45 %   +744.2, +948.9     +53.2, +15.6      0    33,531 of 33,531  0.8 min  pass           equal
-``mws_scoreboard``   74,235  152 x 152 um  40 %   +289.0, +717.1     +50.4, +18.6      0    75,577 of 75,577  3.1 min  pass           equal
-``mws_pool``         14,677  62 x 62 um    47 %   +851.1, +1000.0    +52.3, +19.7      0    15,926 of 15,926  0.5 min  pass           equal
-``mws_issue``        32,950  89 x 89 um    47 %   +22.6, +579.5      +46.3, +20.2      0    39,087 of 39,087  2.0 min  pass           equal
-``mws_opc``          56,554  124 x 124 um  48 %   +502.6, +831.0     +46.0, +17.1      0    59,269 of 59,269  1.9 min  pass           equal
-``mws_rf``           30,720  316 x 300 um  44 %   +1439.5, +1712.6   +47.3, +15.4      0    40,978 of 40,978  2.8 min  pass           equal
-``mws_dispatch``     47,777  161 x 161 um  22 %   +389.8, +776.8     +33.9, +15.6      0    55,177 of 55,177  1.2 min  pass           equal
-``mws_writeback``    68,450  131 x 131 um  52 %   +981.2, +1063.2    +37.5, +12.8      0    70,169 of 70,169  2.3 min  pass           equal
-``mws_lifecycle``    26,317  83 x 83 um    50 %   +278.1, +718.6     +40.2, +17.9      0    27,993 of 27,993  0.7 min  pass           equal
-``mws_fault_queue``  2,599   28 x 28 um    58 %   +1488.3, +1778.7   +43.9, +19.8      0    2,655 of 2,655    0.2 min  pass           equal
-``mws_csr``          4,717   38 x 38 um    51 %   +737.8, +961.1     +44.9, +18.9      0    4,934 of 4,934    0.2 min  pass           equal
-``mws_glue``         2,555   33 x 33 um    24 %   +1063.9, +1108.5   +40.2, +20.6      0    3,762 of 3,762    0.2 min  pass           equal
+``mws_fetch``        10,377  56 x 56 um    47 %   +298.1, +735.7     +45.4, +18.2      0    10,749 of 10,749  0.6 min  pass           equal
+``mws_ibuffer``      41,133  97 x 97 um    58 %   +805.7, +978.8     +40.1, +14.7      0    41,363 of 41,363  1.1 min  pass           equal
+``mws_predicate``    33,306  100 x 100 um  45 %   +744.2, +948.9     +53.2, +15.6      0    33,531 of 33,531  1.5 min  pass           equal
+``mws_scoreboard``   74,235  152 x 152 um  40 %   +289.0, +717.1     +50.4, +18.6      0    75,577 of 75,577  4.1 min  pass           equal
+``mws_pool``         14,677  62 x 62 um    47 %   +851.1, +1000.0    +52.3, +19.7      0    15,926 of 15,926  0.7 min  pass           equal
+``mws_issue``        32,950  89 x 89 um    47 %   +22.6, +579.5      +46.3, +20.2      0    39,087 of 39,087  1.9 min  pass           equal
+``mws_opc``          56,554  124 x 124 um  48 %   +502.6, +831.0     +46.0, +17.1      0    59,269 of 59,269  2.2 min  pass           equal
+``mws_rf``           30,720  316 x 300 um  44 %   +1439.5, +1712.6   +47.3, +15.4      0    40,978 of 40,978  4.2 min  pass           equal
+``mws_dispatch``     47,777  161 x 161 um  22 %   +389.8, +776.8     +33.9, +15.6      0    55,177 of 55,177  1.9 min  pass           equal
+``mws_writeback``    68,450  131 x 131 um  52 %   +981.2, +1063.2    +37.5, +12.8      0    70,169 of 70,169  2.7 min  pass           equal
+``mws_lifecycle``    26,317  83 x 83 um    50 %   +278.1, +718.6     +40.2, +17.9      0    27,993 of 27,993  1.2 min  pass           equal
+``mws_fault_queue``  2,599   28 x 28 um    58 %   +1488.3, +1778.7   +43.9, +19.8      0    2,655 of 2,655    0.4 min  pass           equal
+``mws_csr``          4,717   38 x 38 um    51 %   +737.8, +961.1     +44.9, +18.9      0    4,934 of 4,934    0.4 min  pass           equal
+``mws_glue``         2,555   33 x 33 um    24 %   +1063.9, +1108.5   +40.2, +20.6      0    3,762 of 3,762    0.3 min  pass           equal
 ===================  ======  ============  =====  =================  ================  ===  ================  =======  =============  =============
 
 The following table gives the blocks of variant B (``VARIANT=b``).
@@ -319,20 +321,20 @@ The following table gives the blocks of variant B (``VARIANT=b``).
 ===================  =======  ============  =====  =================  ================  ===  ==================  ========  =============  =============
 Block                Cells    Die           Util.  Setup WC, BC (ps)  Hold WC, BC (ps)  DRC  Nets routed         Wall      ``pnr-check``  ``equiv-pnr``
 ===================  =======  ============  =====  =================  ================  ===  ==================  ========  =============  =============
-``mws_fetch``        10,234   57 x 57 um    47 %   +254.3, +710.5     +50.1, +19.3      0    10,686 of 10,686    0.7 min   pass           equal
-``mws_ibuffer``      42,469   98 x 98 um    57 %   +763.6, +959.0     +41.1, +17.2      0    42,708 of 42,708    0.8 min   pass           equal
-``mws_predicate``    39,211   111 x 111 um  42 %   +414.3, +804.7     +48.3, +17.2      0    39,477 of 39,477    1.5 min   pass           equal
-``mws_scoreboard``   78,160   157 x 157 um  40 %   +312.6, +735.9     +52.0, +18.1      0    79,672 of 79,672    2.9 min   pass           equal
-``mws_pool``         9,171    50 x 50 um    47 %   +809.3, +983.5     +48.1, +19.4      0    9,905 of 9,905      0.4 min   pass           equal
-``mws_issue``        25,258   79 x 79 um    45 %   +117.5, +643.2     +50.8, +19.3      0    30,905 of 30,905    0.9 min   pass           equal
-``mws_opc``          134,739  203 x 203 um  44 %   +413.4, +756.9     +41.1, +14.8      0    140,193 of 140,193  18.0 min  pass           equal
-``mws_rf``           46,509   316 x 300 um  46 %   +1500.7, +1763.8   +28.6, +15.2      0    58,943 of 58,943    3.0 min   pass           equal
-``mws_dispatch``     72,442   201 x 201 um  22 %   +348.4, +762.3     +36.2, +11.2      0    86,488 of 86,488    2.5 min   pass           equal
-``mws_writeback``    126,542  186 x 186 um  49 %   +907.0, +1024.3    +39.0, +15.5      0    128,845 of 128,845  13.7 min  pass           equal
-``mws_lifecycle``    26,760   85 x 85 um    50 %   +276.6, +728.0     +40.4, +16.4      0    28,440 of 28,440    0.7 min   pass           equal
-``mws_fault_queue``  2,585    28 x 28 um    57 %   +1534.9, +1798.2   +57.3, +19.1      0    2,641 of 2,641      0.2 min   pass           equal
-``mws_csr``          9,477    52 x 52 um    50 %   +742.0, +950.3     +45.5, +17.1      0    9,702 of 9,702      0.3 min   pass           equal
-``mws_glue``         3,740    44 x 44 um    17 %   +1064.0, +1108.7   +30.7, +18.0      0    5,346 of 5,346      0.2 min   pass           equal
+``mws_fetch``        10,234   57 x 57 um    47 %   +254.3, +710.5     +50.1, +19.3      0    10,686 of 10,686    0.6 min   pass           equal
+``mws_ibuffer``      42,469   98 x 98 um    57 %   +763.6, +959.0     +41.1, +17.2      0    42,708 of 42,708    1.2 min   pass           equal
+``mws_predicate``    39,211   111 x 111 um  42 %   +414.3, +804.7     +48.3, +17.2      0    39,477 of 39,477    2.3 min   pass           equal
+``mws_scoreboard``   78,160   157 x 157 um  40 %   +312.6, +735.9     +52.0, +18.1      0    79,672 of 79,672    3.6 min   pass           equal
+``mws_pool``         9,171    50 x 50 um    47 %   +809.3, +983.5     +48.1, +19.4      0    9,905 of 9,905      0.6 min   pass           equal
+``mws_issue``        25,258   79 x 79 um    45 %   +117.5, +643.2     +50.8, +19.3      0    30,905 of 30,905    1.2 min   pass           equal
+``mws_opc``          134,739  203 x 203 um  44 %   +413.4, +756.9     +41.1, +14.8      0    140,193 of 140,193  8.4 min   pass           equal
+``mws_rf``           46,509   316 x 300 um  46 %   +1500.7, +1763.8   +28.6, +15.2      0    58,943 of 58,943    4.6 min   pass           equal
+``mws_dispatch``     72,442   201 x 201 um  22 %   +348.4, +762.3     +36.2, +11.2      0    86,488 of 86,488    3.1 min   pass           equal
+``mws_writeback``    126,542  186 x 186 um  49 %   +907.0, +1024.3    +39.0, +15.5      0    128,845 of 128,845  7.1 min   pass           equal
+``mws_lifecycle``    26,760   85 x 85 um    50 %   +276.6, +728.0     +40.4, +16.4      0    28,440 of 28,440    1.0 min   pass           equal
+``mws_fault_queue``  2,585    28 x 28 um    57 %   +1534.9, +1798.2   +57.3, +19.1      0    2,641 of 2,641      0.3 min   pass           equal
+``mws_csr``          9,477    52 x 52 um    50 %   +742.0, +950.3     +45.5, +17.1      0    9,702 of 9,702      0.5 min   pass           equal
+``mws_glue``         3,740    44 x 44 um    17 %   +1064.0, +1108.7   +30.7, +18.0      0    5,346 of 5,346      0.4 min   pass           equal
 ===================  =======  ============  =====  =================  ================  ===  ==================  ========  =============  =============
 
 Every block of both variants reached the end of the flow and passed
@@ -492,6 +494,53 @@ The router leaves its DRC report empty when it ends clean. The check of the
 final layout therefore writes its own count line, and a report without that
 line fails.
 
+The checks were shown to fail on deliberate test faults, each applied to a
+scratch copy of a finished layout of ``mws_fault_queue``, ``mws_csr`` or the
+glue of either block, or given on the command line of such a copy, never to
+the product. Each fault made ``make pnr`` or ``make pnr-check`` exit non-zero
+with a FAIL line for the check that the following table names, and the clean
+layouts of the same units passed. The faults given on the command line were
+run before the record of command-line settings was added. With that record
+such a fault fails the Inputs check first, as the two rows marked so show.
+
+=======================================================  ======================
+Deliberate test fault                                    Failing check
+=======================================================  ======================
+Constraints file given on the command line with a        Clock uncertainty
+clock uncertainty of 0
+The same with a maximum output delay of 100 ps           Port delays
+The same with a clock period of 4.0 ns                   Clock
+The same, one glue input with only a maximum delay       Constraint gaps, port
+                                                         delays
+The same, glue without port delays                       Timing (INF slack),
+                                                         constraint gaps
+Constraints file on the command line, one input of a     Inputs (with the
+unit with registers without a minimum delay              record)
+``CORE_UTILIZATION=45`` on the command line              Inputs (with the
+                                                         record)
+One cell changed in the unit's module of the             Inputs, and the layout
+synthesized netlist                                      starts over
+``SYN_KEEP_UNITS`` of two units, whole-block check       Units
+Report line ``gap loops 1``, or a line in                Constraint gaps
+``6_signoff_gaps.rpt``
+Report line ``routed design 0``                          Routing
+Worst setup slack INF, or 3 failing setup endpoints      Timing
+``6_final.odb`` removed, or the sign-off report          Reports
+dated before it
+``set_clock_latency`` added to the final constraints     Constraint kinds
+``set_propagated_clock`` removed                         Clock
+One output delay changed from 900 ps to 800 ps           Port delays
+Clock waveform with its falling edge at 500 ps           Clock
+One input delay taken from the falling edge              Port delays
+=======================================================  ======================
+
+The constraints file with one input of a unit with registers lacking its
+minimum delay passed every check before the record was added, because
+``syn/port_reference.tcl`` sets the delays of every port again from the same
+file before the clock tree. A sign-off report cut short after its timing
+section, standing in for a final stage that ended early, is not a check: the
+next ``make pnr`` runs the final stage again and passes.
+
 6. Equivalence
 ==============
 
@@ -518,16 +567,18 @@ wall given on the command line (``EQUIV_BUDGET=5400``) against the default of
 load average was 40 to 55 in the first run. In the second run it was 4 to 58
 in the proof of variant A, which ran beside the layouts, and 2 to 10 in that
 of variant B, which was started after them. All four proofs ended within the
-default budget.
+default budget. The last row gives the proofs that ``make pnr`` ran in the run
+of section 3.6, on the default 4 threads and budget, beside a CI run.
 
 ===============================  ================  ================
 Proof (``make equiv-rtl``)       Variant A         Variant B
 ===============================  ================  ================
-Result, both runs                equivalent        equivalent
+Result, every run                equivalent        equivalent
 Output bits compared             3,372 of 3,372    5,000 of 5,000
 Macro pins compared              18,688 of 18,688  18,688 of 18,688
 CPU time, wall time, first run   662 s, 870 s      933 s, 673 s
 CPU time, wall time, second run  1,543 s, 1,871 s  986 s, 497 s
+CPU time, wall time, make pnr    1,763 s, 1,137 s  1,171 s, 1,011 s
 ===============================  ================  ================
 
 6.2 Glue Block
@@ -535,9 +586,7 @@ CPU time, wall time, second run  1,543 s, 1,871 s  986 s, 497 s
 
 ``make equiv-glue`` proves the top module of the synthesized netlist against
 the glue block and the 13 units as black boxes (section 3.5). The following
-table gives the proofs on the netlists of the second synthesis run of section
-2.2, which the blocks of section 3.6 were laid out from. The wall time is that
-of the make target.
+table gives the proofs that ``make pnr`` ran in the run of section 3.6.
 
 ============================  ==================  ==================
 Proof (``make equiv-glue``)   Variant A           Variant B
@@ -546,7 +595,7 @@ Result                        equivalent          equivalent
 Glue cells                    2,363               3,702
 Output bits compared          3,372 of 3,372      5,000 of 5,000
 Unit input pins compared      38,711 of 38,711    52,613 of 52,613
-Wall time                     5 s                 9 s
+CPU time, wall time           3 s, 3 s            3 s, 1 s
 ============================  ==================  ==================
 
 6.3 Routed Netlists
@@ -556,27 +605,27 @@ Wall time                     5 s                 9 s
 equal to the module of that unit in the synthesized netlist, and the routed
 glue equal to the glue block, register by register, with the register file
 macros compared at their pins. The following table gives the proofs of every
-block of section 3.6, each of them equivalent, on 2 threads
-(``EQUIV_THREADS=2``). The proofs of ``mws_rf`` also compare all 18,688 input
+block of section 3.6, each of them equivalent, that ``make pnr`` ran in the
+same run, on 4 threads. The proofs of ``mws_rf`` also compare all 18,688 input
 pins of its 128 macros in each variant.
 
 ===================================  ==============  ===========  ================  ===========
-Block (``make equiv-pnr UNIT=...``)  Output bits A   CPU, wall A  Output bits B     CPU, wall B
+Block (``make equiv-pnr``)           Output bits A   CPU, wall A  Output bits B     CPU, wall B
 ===================================  ==============  ===========  ================  ===========
-``mws_fetch``                        275 of 275      2 s, 1 s     275 of 275        3 s, 4 s
-``mws_ibuffer``                      3,360 of 3,360  4 s, 2 s     3,360 of 3,360    4 s, 1 s
-``mws_predicate``                    1,024 of 1,024  3 s, 1 s     1,024 of 1,024    5 s, 2 s
-``mws_scoreboard``                   704 of 704      14 s, 5 s    704 of 704        11 s, 11 s
-``mws_pool``                         128 of 128      3 s, 1 s     128 of 128        2 s, 1 s
-``mws_issue``                        223 of 223      11 s, 5 s    384 of 384        5 s, 2 s
-``mws_opc``                          6,800 of 6,800  5 s, 2 s     13,560 of 13,560  12 s, 19 s
-``mws_rf``                           2,048 of 2,048  3 s, 1 s     4,096 of 4,096    4 s, 1 s
-``mws_dispatch``                     3,499 of 3,499  5 s, 1 s     5,192 of 5,192    6 s, 4 s
-``mws_writeback``                    2,535 of 2,535  9 s, 5 s     4,988 of 4,988    25 s, 35 s
-``mws_lifecycle``                    1,518 of 1,518  3 s, 1 s     1,518 of 1,518    3 s, 1 s
-``mws_fault_queue``                  59 of 59        1 s, 0 s     59 of 59          1 s, 0 s
-``mws_csr``                          37 of 37        1 s, 0 s     37 of 37          2 s, 1 s
-``mws_glue``                         1,263 of 1,263  1 s, 1 s     1,993 of 1,993    1 s, 0 s
+``mws_fetch``                        275 of 275      4 s, 5 s     275 of 275        4 s, 2 s
+``mws_ibuffer``                      3,360 of 3,360  5 s, 6 s     3,360 of 3,360    5 s, 1 s
+``mws_predicate``                    1,024 of 1,024  5 s, 6 s     1,024 of 1,024    7 s, 2 s
+``mws_scoreboard``                   704 of 704      21 s, 24 s   704 of 704        17 s, 4 s
+``mws_pool``                         128 of 128      3 s, 3 s     128 of 128        3 s, 1 s
+``mws_issue``                        223 of 223      25 s, 28 s   384 of 384        8 s, 2 s
+``mws_opc``                          6,800 of 6,800  6 s, 6 s     13,560 of 13,560  15 s, 4 s
+``mws_rf``                           2,048 of 2,048  3 s, 4 s     4,096 of 4,096    5 s, 2 s
+``mws_dispatch``                     3,499 of 3,499  6 s, 7 s     5,192 of 5,192    11 s, 3 s
+``mws_writeback``                    2,535 of 2,535  13 s, 16 s   4,988 of 4,988    27 s, 7 s
+``mws_lifecycle``                    1,518 of 1,518  5 s, 6 s     1,518 of 1,518    5 s, 1 s
+``mws_fault_queue``                  59 of 59        2 s, 2 s     59 of 59          2 s, 0 s
+``mws_csr``                          37 of 37        2 s, 3 s     37 of 37          2 s, 1 s
+``mws_glue``                         1,263 of 1,263  2 s, 2 s     1,993 of 1,993    2 s, 1 s
 ===================================  ==============  ===========  ================  ===========
 
 With ``make equiv-rtl`` and ``make equiv-glue`` these proofs close the chain
@@ -635,7 +684,9 @@ passes when all of the following hold:
 The netlists of both synthesis runs of section 2.2, with the 13 units of the
 core kept as modules, were run on the same RTL, and gave the same figures,
 which the following table gives. Both variants pass both seeds, the two seeds
-taking 72 s (A) and 104 s (B) wall on the netlists of the first run. The
+taking 72 s (A) and 104 s (B) wall on the netlists of the first run.
+``make pnr`` ran both seeds again on the netlists of the run of section 3.6,
+with the same figures. The
 figures equal those of the netlists of release 1.1, except the known RTL bits
 of seed 2 in variant A (479,054 against 478,798).
 
@@ -667,8 +718,8 @@ the whole block and its GDS                 the timing between the units rests o
 Whole layout of variant A to the end        Detailed route did not close (section 4)
 Whole layout of variant B                   Laid out unit by unit only (section 4)
 Proof of a whole routed netlist             No whole layout finished detailed route
-Byte comparison of the two synthesis runs   The netlists of the first run were not kept
-                                            (section 2.1)
+Byte comparison of the first two synthesis  The netlists of the first run were not kept
+runs                                        (section 2.1)
 ``make equiv-planted`` on variant B         Run on the current netlist of variant A only
                                             (section 6.4)
 Layouts of the instruction buffer and       The second hold repair is set for both, and

@@ -162,35 +162,36 @@ and M5.
 3.4 Results
 -----------
 
-The following table gives the figures of each block, laid out from the
-netlist of section 2.2 with the constraints of section 3.2. Cells (without tap
-and fill cells), die, utilization and wall time are from ``make pnr`` on 2
-threads (``PNR_CORES=2``), two blocks at a time, on a machine shared with other
-jobs at a load average of 30 to 50. The slacks, the router DRC count and the
-routed nets are from ``make pnr-check``, and the proof of the routed netlist
-is from ``make equiv-pnr``. The hold margin column gives the margin of hold
-repair of each run (section 3.5). The wires between the blocks are not part of
-any figure here. The line tracker and the AXI manager were laid out again on
-4 threads with the hold repair of section 3.5.
+The following table gives the figures of each block, laid out from a
+netlist with the figures of section 2.2 with the constraints of section 3.2,
+by the ``make pnr`` run of the Malvasia-WS Synthesis and Layout Report,
+section 3.6, which laid out the blocks of the core and of the LSU three at a
+time on 2 threads each. Cells (without tap and fill cells), die, utilization
+and wall time are from that run, and the wall time is the sum of the times of
+the flow's stages. The slacks, the router DRC count and the routed nets are
+from its ``make pnr-check``, and the proof of the routed netlist is from its
+``make equiv-pnr``. The hold margin column gives the margin of hold repair of
+each block (section 3.5). The wires between the blocks are not part of any
+figure here.
 
 =======================  =======  ============  =====  ===========  =================  ================  ===  ==================  ========  =============  =============
 Block                    Cells    Die           Util.  Hold margin  Setup WC, BC (ps)  Hold WC, BC (ps)  DRC  Nets routed         Wall      ``pnr-check``  ``equiv-pnr``
 =======================  =======  ============  =====  ===========  =================  ================  ===  ==================  ========  =============  =============
-``mws_lsu_request``      43,476   104 x 104 um  55 %   20 ps        +924.9, +1055.5    +45.6, +15.6      0    44,927 of 44,927    5.3 min   pass           equal
-``mws_lsu_bank_sched``   12,935   59 x 59 um    51 %   20 ps        +580.1, +874.8     +45.1, +19.1      0    13,920 of 13,920    2.5 min   pass           equal
-``mws_lsu_smem``         12,438   180 x 200 um  38 %   20 ps        +1679.1, +1840.2   +39.1, +7.6       0    14,192 of 14,192    2.5 min   pass           equal
-``mws_lsu_coalescer``    11,364   55 x 55 um    52 %   20 ps        +608.1, +883.6     +54.5, +19.0      0    12,563 of 12,563    2.1 min   pass           equal
-``mws_lsu_tracker``      53,667   113 x 113 um  56 %   20 ps        +394.8, +780.1     +40.2, +19.1      0    54,873 of 54,873    3.8 min   pass           equal
-``mws_lsu_axi``          10,128   56 x 56 um    40 %   20 ps        +682.9, +921.9     +53.1, +16.9      0    11,320 of 11,320    1.4 min   pass           equal
-``mws_lsu_assembly``     112,220  173 x 173 um  51 %   20 ps        +527.0, +837.3     +44.9, +18.6      0    113,372 of 113,372  15.9 min  pass           equal
-``mws_lsu_csr``          4,514    37 x 37 um    52 %   20 ps        +905.1, +1037.3    +50.8, +18.4      0    4,634 of 4,634      1.1 min   pass           equal
-``mws_lsu_glue``         36       20 x 20 um    3 %    20 ps        +1099.2, +1126.3   +40.8, +21.0      0    49 of 49            0.6 min   pass           equal
+``mws_lsu_request``      43,476   104 x 104 um  55 %   20 ps        +924.9, +1055.5    +45.6, +15.6      0    44,927 of 44,927    1.4 min   pass           equal
+``mws_lsu_bank_sched``   12,935   59 x 59 um    51 %   20 ps        +580.1, +874.8     +45.1, +19.1      0    13,920 of 13,920    0.8 min   pass           equal
+``mws_lsu_smem``         12,438   180 x 200 um  38 %   20 ps        +1679.1, +1840.2   +39.1, +7.6       0    14,192 of 14,192    1.0 min   pass           equal
+``mws_lsu_coalescer``    11,364   55 x 55 um    52 %   20 ps        +608.1, +883.6     +54.5, +19.0      0    12,563 of 12,563    0.7 min   pass           equal
+``mws_lsu_tracker``      53,667   113 x 113 um  56 %   20 ps        +394.8, +780.1     +40.2, +19.1      0    54,873 of 54,873    1.5 min   pass           equal
+``mws_lsu_axi``          10,128   56 x 56 um    40 %   20 ps        +682.9, +921.9     +53.1, +16.9      0    11,320 of 11,320    0.5 min   pass           equal
+``mws_lsu_assembly``     112,220  173 x 173 um  51 %   20 ps        +527.0, +837.3     +44.9, +18.6      0    113,372 of 113,372  4.8 min   pass           equal
+``mws_lsu_csr``          4,514    37 x 37 um    52 %   20 ps        +905.1, +1037.3    +50.8, +18.4      0    4,634 of 4,634      0.4 min   pass           equal
+``mws_lsu_glue``         36       20 x 20 um    2 %    20 ps        +1099.2, +1126.3   +40.8, +21.0      0    49 of 49            0.2 min   pass           equal
 =======================  =======  ============  =====  ===========  =================  ================  ===  ==================  ========  =============  =============
 
 Every block reached the end of the flow and passes ``make pnr-check`` and
 ``make equiv-pnr``, with no router DRC violation, every signal net routed and
 no negative setup or hold slack at WC and BC. ``make pnr-check BLOCK=lsu``
-passed all 111 checks of the 9 blocks. The tightest setup slack is that of the
+passed all 165 checks of the 9 blocks. The tightest setup slack is that of the
 line tracker (+394.8 ps at WC), on a path from the line record input
 (``line.rec``) through the hazard compare to the ``events.table_stall``
 output, which runs from a unit input to a unit output. The tightest hold slack
@@ -249,7 +250,9 @@ exception that is not in the constraints with its reason.
 ``make equiv-rtl BLOCK=lsu`` proves the netlist of ``make synth BLOCK=lsu``,
 with the eight units kept as modules, equal to the RTL. The following table
 gives the proof, run on 2 threads (``EQUIV_THREADS=2``) with the default
-budget of 3,600 s.
+budget of 3,600 s, and the proof that ``make pnr`` ran in the run of the
+Malvasia-WS Synthesis and Layout Report, section 3.6, on the default 4
+threads, with the same compared points.
 
 ================================  ======================
 Proof (``make equiv-rtl``)        Value
@@ -258,6 +261,7 @@ Result                            equivalent
 Output bits compared              1,268 of 1,268
 Macro pins compared               1,376 of 1,376
 CPU time, wall time               190 s, 448 s
+CPU time, wall time, make pnr     154 s, 56 s
 ================================  ======================
 
 Each of the 32 macros has 43 input pins by its library.
@@ -270,7 +274,7 @@ against the glue block and the eight units as black boxes, wired as
 ``syn/unit_netlist.py`` writes them. The glue holds the 30 cells of the top
 module outside the units, which are inverters and buffers on the reset and on
 a few nets between the units and the ports. The following table gives the
-proof.
+proof that ``make pnr`` ran.
 
 ================================  ======================
 Proof (``make equiv-glue``)       Value
@@ -279,7 +283,7 @@ Result                            equivalent
 Glue cells                        30
 Output bits compared              1,268 of 1,268
 Unit input pins compared          8,193 of 8,193
-Wall time                         2 s
+CPU time, wall time               2 s, 1 s
 ================================  ======================
 
 5.3 Routed Netlists
@@ -289,7 +293,8 @@ Wall time                         2 s
 (``6_final.v``) equal to the module of that unit in the synthesized netlist,
 and the routed glue equal to the glue block, register by register, with the
 macros of the shared memory compared at their pins. Every block is equal
-(section 3.4). The following table gives the compared points of each proof.
+(section 3.4). The following table gives the compared points of each proof
+that ``make pnr`` ran.
 
 =======================  ====================  =================  ==================
 Block                    Output bits compared  Macro pins         CPU time, wall time
@@ -298,9 +303,9 @@ Block                    Output bits compared  Macro pins         CPU time, wall
 ``mws_lsu_bank_sched``   764 of 764                               3 s, 1 s
 ``mws_lsu_smem``         536 of 536            1,376 of 1,376     2 s, 1 s
 ``mws_lsu_coalescer``    675 of 675                               3 s, 1 s
-``mws_lsu_tracker``      1,325 of 1,325                           10 s, 4 s
-``mws_lsu_axi``          1,248 of 1,248                           2 s, 1 s
-``mws_lsu_assembly``     520 of 520                               13 s, 4 s
+``mws_lsu_tracker``      1,325 of 1,325                           12 s, 3 s
+``mws_lsu_axi``          1,248 of 1,248                           3 s, 1 s
+``mws_lsu_assembly``     520 of 520                               12 s, 2 s
 ``mws_lsu_csr``          56 of 56                                 2 s, 1 s
 ``mws_lsu_glue``         18 of 18                                 2 s, 1 s
 =======================  ====================  =================  ==================
@@ -347,6 +352,7 @@ following hold:
 
 The following table gives the runs, all with ``make gls BLOCK=lsu
 GLS_TESTS='smoke:1 smoke:2 random_mix:1'``. They took 2.6 minutes together.
+``make pnr`` ran the two smoke seeds again, with the same figures.
 
 =====================================================  ============  ============  ============
 Run (``make gls BLOCK=lsu``)                           smoke, 1      smoke, 2      random_mix, 1

@@ -158,7 +158,9 @@ proof or simulation fails. It needs the netlists of `make synth`.
 
 `make test ONLY='regex' VARIANT=a` runs the tests whose names match, in one
 variant, and `TEST_JOBS=2` limits the parallel runs. On the tree of release
-1.2, in a clean clone with an empty home folder, `.ci/run` passed in 16 min 37 s on 8 cores.
+1.2, in a clean clone with an empty home folder, `.ci/run` passed in
+16 min 37 s on 8 cores. On this tree it passed in 25 min 4 s, on 8 cores
+shared with a run of `make pnr`.
 
 ## Measured results
 
@@ -218,14 +220,19 @@ gives those of the tests, coverage and mutants.
 ## Not run
 
 Synthesis, layout, equivalence and netlist simulation are not part of CI. They
-were run with the make targets above on the RTL of this tree. The following
-were not run or made:
+were run with the make targets above on the RTL of this tree. Plain `make
+synth` and then plain `make pnr` passed in a clean clone of this tree with an
+empty home folder, on 8 cores, in 13 and 75 minutes. Every unit and glue block
+of both variants and of Malvasia-LSU was laid out and passed its sign-off
+checks and the proof of its routed netlist, and each of the three blocks
+passed its proofs against the RTL and its netlist simulation. After that run
+only documents and comments changed. The following were not run or made:
 
 - A layout of the whole block in either variant, with the wires between the units, a floorplan and a GDS of the whole block.
 - A proof or simulation of a whole routed netlist, since there is none.
 - A planted fault in the whole netlist shown by `make equiv-rtl` (an earlier try ended without an answer after 1,200 s).
 - `make equiv-planted` on variant B.
-- A byte comparison of the two synthesis runs of this release, whose figures, proofs and netlist simulations agree (the netlists of the first run were not kept).
+- A byte comparison of the first two synthesis runs of this release, whose figures, proofs and netlist simulations agree (the netlists of the first run were not kept). Two later runs gave the same netlists byte for byte.
 - The synthesis of the flat netlists and at the balanced goal, which were run on RTL before release 1.0 only (Synthesis and Layout Report, sections 2.4 and 2.5).
 
 ## Known issues
