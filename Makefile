@@ -291,7 +291,8 @@ pnr-netlists: check-variant $(foreach unit,$(PNR_BLOCKS),$(call unit_netlist,$(u
 # Layout of UNIT alone, without the sign-off checks. Its inputs are recorded
 # in the layout's folder, which make pnr-check compares: the digests of the
 # netlist and settings, and the variables given on the command line or taken
-# from the environment in place of syn/config.mk, which the check refuses.
+# from the environment in place of a default of syn/config.mk, which the check
+# refuses.
 # The flow counts its final stage done once the stage's log exists, even when
 # the stage failed before the sign-off report was complete, so that log is
 # removed then and the stage runs again.

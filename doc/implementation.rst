@@ -19,12 +19,13 @@ RTL and run in the simulator. From those of the last run, ``make pnr`` laid
 out every block of both variants and then checked, proved and simulated them
 (section 3.6). Section 3.7 gives runs on the
 netlists of release 1.1 beside those on the current ones, and sections 2.4,
-2.5 and 4 give earlier runs on earlier RTL, as each of them states.
+2.5 and 4 and the last paragraphs of sections 6.3, 6.4 and 7 give earlier
+runs on earlier RTL, as each of them states.
 
 The following table lists the make targets behind the figures. None of them
 runs in CI. Without ``VARIANT`` or ``BLOCK`` they take variant A, variant B
 and Malvasia-LSU. The tools that run each step, and their versions, are listed in
-the Malvasia-WS tool flow, section 1.
+the Malvasia-WS and Malvasia-LSU tool flow, section 1.
 
 =====================================  ==================================================
 Target                                 Step
@@ -180,7 +181,9 @@ of the fetch unit.
 3.1 Method
 ----------
 
-The block is laid out unit by unit. Each of the 13 units that ``mws_core``
+Each variant is far above 40,000 cells, above which layout runs unit by unit
+(Malvasia-WS Microarchitecture, section 15), so the block is laid out unit by
+unit. Each of the 13 units that ``mws_core``
 instantiates is held once in the synthesized netlist of each variant, under
 its own name. ``make pnr VARIANT=a UNIT=mws_fetch`` takes the module of the
 unit out of that netlist with ``syn/unit_netlist.py`` and lays it out with the
@@ -192,18 +195,18 @@ Section 4 gives the reasons for laying out the block unit by unit.
 
 Without ``UNIT``, ``make pnr`` lays out every unit and the glue and then runs
 ``make pnr-check`` (section 5), ``make equiv`` (section 6) and ``make gls``
-(section 7) for the block. Without ``VARIANT`` it lays out the 14 blocks of
-each variant and the 9 of Malvasia-LSU, 37 in all, three at a time on 2
-threads each (``PNR_JOBS``, ``PNR_CORES``), largest netlist first, each with
-its log in ``build/pnr/logs``. It fails if a layout ends with an error or a
-check, proof or simulation fails. With ``UNIT`` it runs the sign-off checks
-and the routed proof of that unit alone. Each layout records the digests of
-its netlist and of the layout settings (``syn/config.mk``, ``syn/mws.sdc`` and
-the Tcl hooks of ``syn/``) in its folder. A later call resumes the stages
-already done while they match, and starts the layout over when they differ
-or no record is found. It also records the variables given on the command
-line or taken from the environment in place of ``syn/config.mk``, and
-``make pnr-check`` fails a layout made with any of them.
+(section 7) for the block. Without ``VARIANT`` or ``BLOCK`` it lays out the
+14 blocks of each variant and the 9 of Malvasia-LSU, 37 in all, by default
+three at a time on 2 threads each (``PNR_JOBS``, ``PNR_CORES``), largest netlist first, each with its log in
+``build/pnr/logs``. It fails if a layout ends with an error or a check, proof
+or simulation fails. With ``UNIT`` it runs the sign-off checks and the routed
+proof of that unit alone. Each layout records the digests of its netlist and of
+the layout settings (``syn/config.mk``, ``syn/mws.sdc`` and the Tcl hooks of
+``syn/``) in its folder. A later call resumes the stages already done while
+they match, and starts the layout over when they differ or no record is found.
+It also records the variables given on the command line or taken from the
+environment in place of a default of ``syn/config.mk``, and ``make pnr-check``
+fails a layout made with any of them.
 
 3.2 Constraints and Port Delays
 -------------------------------
@@ -288,8 +291,8 @@ of every unit and the cells of the glue (section 2.3).
 
 Cells (without tap and fill cells), die, utilization and wall time are from
 that run, which laid out the 37 blocks of both variants and of Malvasia-LSU
-three at a time on 2 threads each, on the 8-core machine at a load average of
-about 4 to 6, in 32 minutes from the first layout to the last. The wall time
+three at a time on 2 threads each, on the 8-core machine, in 31 minutes from
+the first layout to the last. The wall time
 is the sum of the times of the flow's stages. The slacks, the router DRC
 count and the routed nets are from the ``make pnr-check`` of the same run, and
 the proof of the routed netlist is from its ``make equiv-pnr``. The wires
@@ -339,10 +342,10 @@ Block                Cells    Die           Util.  Setup WC, BC (ps)  Hold WC, B
 
 Every block of both variants reached the end of the flow and passed
 ``make pnr-check`` and ``make equiv-pnr``, with no router DRC violation, every
-signal net routed and no negative setup or hold slack at WC and BC. Each block
-was checked and proved on its own (``make pnr-check VARIANT=a UNIT=...``,
-``make equiv-pnr VARIANT=a UNIT=...``, and the same with ``VARIANT=b``). Both glue blocks fit at the utilization of
-section 3.3. The tightest setup slack is that of ``mws_issue`` (+22.6 ps in A,
+signal net routed and no negative setup or hold slack at WC and BC.
+``make pnr`` ran ``make pnr-check`` once for each variant over its 14 layouts,
+and ``make equiv-pnr`` for each block in turn. Both glue blocks fit at the
+utilization of section 3.3. The tightest setup slack is that of ``mws_issue`` (+22.6 ps in A,
 +117.5 ps in B at WC), on paths from the collector inputs (``coll.free`` in A,
 ``coll.holds_lsu`` in B) to the issue outputs (``issue.stall`` and
 ``issue.mask``). Each such path runs from a unit input to a unit output. The
@@ -449,8 +452,9 @@ Check                              Fails on
 =================================  ================================================
 Source constraints                 ``syn/mws.sdc`` missing or without its port
                                    delay and uncertainty figures
-Units                              A module of the synthesized netlist that is not
-                                   laid out, or no glue block (every block taken)
+Units                              Without ``UNIT``, a module of the synthesized
+                                   netlist that is not laid out, a layout that is
+                                   not a unit of it, or no glue block
 Inputs                             A netlist or layout setting that changed after
                                    the layout began, no readable record of them,
                                    or a layout made with variables given outside
@@ -477,17 +481,19 @@ Router DRC                         A violation left by the router, by the count
 Final DRC                          A violation found by a design rule check of the
                                    final layout (``syn/signoff.tcl``)
 Clock                              Other than one clock ``clk`` on port ``clk``
-                                   at 3.0 ns, propagated through its tree where
-                                   the block has registers
+                                   at 3.0 ns, rising at 0 and falling at 1.5 ns,
+                                   propagated through its tree where the block
+                                   has registers
 Clock uncertainty                  A figure other than that of the constraints
 Port delays                        A port without both a minimum and a maximum
-                                   delay, or a delay other than the figure of the
-                                   constraints
+                                   delay, a delay other than the figure of the
+                                   constraints, or a delay from the falling edge
 Constraint kinds                   A kind of constraint other than the clock, its
                                    uncertainty and propagation, the port delays
                                    and the timing exceptions
-Timing exceptions                  An exception that is not in the constraints
-                                   with its reason
+Timing exceptions                  More exceptions in the final constraints than
+                                   in ``syn/mws.sdc``, or an exception there
+                                   without a written reason
 =================================  ================================================
 
 The router leaves its DRC report empty when it ends clean. The check of the
@@ -528,7 +534,7 @@ Worst setup slack INF, or 3 failing setup endpoints      Timing
 ``6_final.odb`` removed, or the sign-off report          Reports
 dated before it
 ``set_clock_latency`` added to the final constraints     Constraint kinds
-``set_propagated_clock`` removed                         Clock
+``set_propagated_clock`` removed                         Clock (propagation)
 One output delay changed from 900 ps to 800 ps           Port delays
 Clock waveform with its falling edge at 500 ps           Clock
 One input delay taken from the falling edge              Port delays
@@ -538,13 +544,13 @@ The constraints file with one input of a unit with registers lacking its
 minimum delay passed every check before the record was added, because
 ``syn/port_reference.tcl`` sets the delays of every port again from the same
 file before the clock tree. A sign-off report cut short after its timing
-section, standing in for a final stage that ended early, is not a check: the
-next ``make pnr`` runs the final stage again and passes.
+section, standing in for a final stage that ended early, is not a check,
+because the next ``make pnr`` runs the final stage again and passes.
 
 6. Equivalence
 ==============
 
-``make equiv`` proves the routed netlist equal to the RTL in three steps: the
+``make equiv`` proves each routed block equal to the RTL in three steps: the
 synthesized netlist against the RTL (``make equiv-rtl``), its top module
 against the glue and the units (``make equiv-glue``), and the routed netlist
 of each block against its module of the synthesized netlist
@@ -717,11 +723,16 @@ the whole block and its GDS                 the timing between the units rests o
                                             synthesis estimate
 Whole layout of variant A to the end        Detailed route did not close (section 4)
 Whole layout of variant B                   Laid out unit by unit only (section 4)
-Proof of a whole routed netlist             No whole layout finished detailed route
+Proof or simulation of a whole routed       No whole layout finished detailed route
+netlist
 Byte comparison of the first two synthesis  The netlists of the first run were not kept
 runs                                        (section 2.1)
 ``make equiv-planted`` on variant B         Run on the current netlist of variant A only
                                             (section 6.4)
+A planted fault in the whole netlist        An earlier try on variant B ended without an
+found by ``make equiv-rtl``                 answer after 1,200 s (section 6.4)
+Flat synthesis and synthesis at the         Run on earlier RTL only (sections 2.4 and
+balanced goal on the current RTL            2.5)
 Layouts of the instruction buffer and       The second hold repair is set for both, and
 fault queue with the hold repair of the     the flow alone was run on the netlists of
 flow alone on the current netlists          release 1.1 only (section 3.7)

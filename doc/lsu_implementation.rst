@@ -123,7 +123,7 @@ The cell count and area of the shared memory include its 32 macros.
 
 With 162,004 cells the block is well above 40,000 cells, above which layout
 runs unit by unit (Malvasia-WS Microarchitecture, section 15), so it is laid
-out unit by unit as the core is. ``make pnr BLOCK=lsu UNIT=mws_lsu_tracker`` takes the
+out as the core is. ``make pnr BLOCK=lsu UNIT=mws_lsu_tracker`` takes the
 module of the unit out of the synthesized netlist with
 ``syn/unit_netlist.py`` and lays it out with the stock flow of
 OpenROAD-flow-scripts, from the same ``syn/config.mk`` and ``syn/mws.sdc`` as
@@ -178,10 +178,10 @@ figure here.
 Block                    Cells    Die           Util.  Hold margin  Setup WC, BC (ps)  Hold WC, BC (ps)  DRC  Nets routed         Wall      ``pnr-check``  ``equiv-pnr``
 =======================  =======  ============  =====  ===========  =================  ================  ===  ==================  ========  =============  =============
 ``mws_lsu_request``      43,476   104 x 104 um  55 %   20 ps        +924.9, +1055.5    +45.6, +15.6      0    44,927 of 44,927    1.4 min   pass           equal
-``mws_lsu_bank_sched``   12,935   59 x 59 um    51 %   20 ps        +580.1, +874.8     +45.1, +19.1      0    13,920 of 13,920    0.8 min   pass           equal
+``mws_lsu_bank_sched``   12,935   59 x 59 um    51 %   20 ps        +580.1, +874.8     +45.0, +19.1      0    13,920 of 13,920    0.8 min   pass           equal
 ``mws_lsu_smem``         12,438   180 x 200 um  38 %   20 ps        +1679.1, +1840.2   +39.1, +7.6       0    14,192 of 14,192    1.0 min   pass           equal
 ``mws_lsu_coalescer``    11,364   55 x 55 um    52 %   20 ps        +608.1, +883.6     +54.5, +19.0      0    12,563 of 12,563    0.7 min   pass           equal
-``mws_lsu_tracker``      53,667   113 x 113 um  56 %   20 ps        +394.8, +780.1     +40.2, +19.1      0    54,873 of 54,873    1.5 min   pass           equal
+``mws_lsu_tracker``      53,667   113 x 113 um  56 %   20 ps        +394.8, +780.1     +40.1, +19.1      0    54,873 of 54,873    1.5 min   pass           equal
 ``mws_lsu_axi``          10,128   56 x 56 um    40 %   20 ps        +682.9, +921.9     +53.1, +16.9      0    11,320 of 11,320    0.5 min   pass           equal
 ``mws_lsu_assembly``     112,220  173 x 173 um  51 %   20 ps        +527.0, +837.3     +44.9, +18.6      0    113,372 of 113,372  4.8 min   pass           equal
 ``mws_lsu_csr``          4,514    37 x 37 um    52 %   20 ps        +905.1, +1037.3    +50.8, +18.4      0    4,634 of 4,634      0.4 min   pass           equal
@@ -191,13 +191,14 @@ Block                    Cells    Die           Util.  Hold margin  Setup WC, BC
 Every block reached the end of the flow and passes ``make pnr-check`` and
 ``make equiv-pnr``, with no router DRC violation, every signal net routed and
 no negative setup or hold slack at WC and BC. ``make pnr-check BLOCK=lsu``
-passed all 165 checks of the 9 blocks. The tightest setup slack is that of the
+passed all 165 checks of the block. The tightest setup slack is that of the
 line tracker (+394.8 ps at WC), on a path from the line record input
 (``line.rec``) through the hazard compare to the ``events.table_stall``
 output, which runs from a unit input to a unit output. The tightest hold slack
 is +7.6 ps, that of the shared memory at BC.
 
-Hold buffers make up most of the growth from the synthesized cells. The
+Hold buffers make up most of the growth over the block from the synthesized
+cells. The
 utilization of the shared memory counts its macros.
 
 3.5 Hold Margin
@@ -399,4 +400,7 @@ block                                       synthesis estimate
 Simulation of routed netlists               No routed netlist of the whole block
 Synthesis at the balanced goal              The speed goal is the default of the flow
 Planted fault in the glue                   The glue holds no AND2 cell
+Planted fault in the whole netlist          Not tried with ``make equiv-rtl``
+A complete counterexample of a planted      Incomplete in the coalescer, the AXI manager
+fault in every unit                         and the control and status unit (section 5.4)
 ==========================================  ==============================================

@@ -100,7 +100,7 @@ The documents are in `doc/`, in reStructuredText.
 ## Building and testing
 
 The tools, their versions and the step each one runs are described in
-`tools/README.rst`, and their command lines are in `tools/flow.mk`. The
+`tools/README.rst` (Malvasia-WS and Malvasia-LSU tool flow), and their command lines are in `tools/flow.mk`. The
 checks also need gcc (the reference models), Python 3, Verilator, slang and
 SymbiYosys with the yices and bitwuzla solvers. Synthesis, layout, equivalence
 and netlist simulation also need `FLOW_HOME` set to an OpenROAD-flow-scripts
@@ -146,19 +146,20 @@ and Malvasia-LSU in turn (`make pnr` lays out their units in one queue), or
 one of them with `VARIANT=a`, `VARIANT=b` or `BLOCK=lsu` (`make synth
 BLOCK=lsu`, `make pnr BLOCK=lsu UNIT=mws_lsu_tracker`), and `BLOCK=ws` takes
 both variants. Every block is far above 40,000 cells, above which layout runs
-unit by unit (Malvasia-WS Microarchitecture, section 15), so each is laid out
-from one configuration (`syn/config.mk`) and one set of constraints
-(`syn/mws.sdc`): each unit of its top module on its own, and the cells of the
-top module outside the units as one more block (`mws_glue`, `mws_lsu_glue`).
-`make pnr` runs `PNR_JOBS` layouts at a time (3 by default, each on
-`PNR_CORES` threads, 2 by default, largest netlist first, logs in
-`build/pnr/logs`), then for each block the sign-off checks of `make pnr-check`
-on every layout, `make equiv` and `make gls`, and fails if any layout, check,
-proof or simulation fails. It needs the netlists of `make synth`.
+unit by unit (Malvasia-WS Microarchitecture, section 15). Each unit of a top
+module is therefore laid out on its own, and the cells of the top module
+outside the units as one more block (`mws_glue`, `mws_lsu_glue`), all from
+one configuration (`syn/config.mk`) and one set of constraints
+(`syn/mws.sdc`). `make pnr` runs `PNR_JOBS` layouts at a time, largest netlist
+first, each on `PNR_CORES` threads and with its log in `build/pnr/logs`. The
+defaults are 3 layouts and 2 threads. It then runs, for each block, the
+sign-off checks of `make pnr-check` on every layout, `make equiv` and `make
+gls`, and fails if any layout, check, proof or simulation fails. It needs the
+netlists of `make synth`.
 
 `make test ONLY='regex' VARIANT=a` runs the tests whose names match, in one
-variant, and `TEST_JOBS=2` limits the parallel runs. On the tree of release
-1.2, in a clean clone with an empty home folder, `.ci/run` passed in
+variant, and `TEST_JOBS=2` limits the parallel runs. On the release 1.2
+commit, in a clean clone with an empty home folder, `.ci/run` passed in
 16 min 37 s on 8 cores. On this tree it passed in 25 min 4 s, on 8 cores
 shared with a run of `make pnr`.
 
@@ -345,7 +346,7 @@ The following table summarizes the other checks of the LSU.
 
 ### Not run
 
-Synthesis, layout, equivalence and netlist simulation are not part of CI; they
+Synthesis, layout, equivalence and netlist simulation are not part of CI. They
 were run with the make targets above on the RTL of this release. The LSU has
 not been laid out whole, so the wires between its units and a GDS of the
 whole block have not been made, and there is no routed netlist of the whole
