@@ -160,8 +160,7 @@ netlists of `make synth`.
 `make test ONLY='regex' VARIANT=a` runs the tests whose names match, in one
 variant, and `TEST_JOBS=2` limits the parallel runs. On the release 1.2
 commit, in a clean clone with an empty home folder, `.ci/run` passed in
-16 min 37 s on 8 cores. On this tree it passed in 25 min 4 s, on 8 cores
-shared with a run of `make pnr`.
+16 min 37 s on 8 cores. On this tree it passed in 19 min 10 s on 8 cores.
 
 ## Measured results
 
