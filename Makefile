@@ -297,7 +297,7 @@ pnr-netlists: check-variant $(foreach unit,$(PNR_BLOCKS),$(call unit_netlist,$(u
 # the stage failed before the sign-off report was complete, so that log is
 # removed then and the stage runs again.
 PNR_INPUTS      = $(call block_dir,$(UNIT))/inputs.sha256
-PNR_REPORTS     = $(call block_dir,$(UNIT))/reports/asap7/$(UNIT)/base
+pnr_stage_dir   = $(call block_dir,$(UNIT))/$(1)/asap7/$(UNIT)/base
 PNR_RUN_VARS    = BLOCK VARIANT UNIT BUILD PNR_JOBS PNR_CORES PNR_TARGET SYN_THREADS \
                   EQUIV_THREADS EQUIV_BUDGET GLS_TESTS PLANTED_UNIT PLANTED_CELL TEST_JOBS
 CONFIG_DEFAULTS := $(shell sed -n 's/^export *\([A-Z_]*\) *?=.*/\1/p' syn/config.mk)
@@ -313,12 +313,11 @@ pnr-layout: check-tools check-variant $(if $(UNIT),$(call unit_netlist,$(UNIT)))
 	  echo "inputs of $(UNIT) changed: layout starts over"; rm -rf $(call block_dir,$(UNIT)); fi
 	@mkdir -p $(call block_dir,$(UNIT))
 	@mv $(BUILD)/pnr/$(SYN_NAME)/$(UNIT).inputs $(PNR_INPUTS)
-	@if test -f $(call block_dir,$(UNIT))/logs/asap7/$(UNIT)/base/6_report.log \
-	    && { ! grep -qx "section end" $(PNR_REPORTS)/6_signoff.rpt 2>/dev/null \
-	         || ! test -f $(call block_dir,$(UNIT))/results/asap7/$(UNIT)/base/6_final.odb \
-	         || test $(PNR_REPORTS)/6_signoff.rpt -ot $(call block_dir,$(UNIT))/results/asap7/$(UNIT)/base/6_final.odb; }; then \
-	  echo "final stage of $(UNIT) did not finish: it runs again"; \
-	  rm -f $(call block_dir,$(UNIT))/logs/asap7/$(UNIT)/base/6_report.log; fi
+	@log=$(call pnr_stage_dir,logs)/6_report.log; report=$(call pnr_stage_dir,reports)/6_signoff.rpt; \
+	odb=$(call pnr_stage_dir,results)/6_final.odb; \
+	if test -f $$log && { ! grep -qx "section end" $$report 2>/dev/null \
+	    || ! test -f $$odb || test $$report -ot $$odb; }; then \
+	  echo "final stage of $(UNIT) did not finish: it runs again"; rm -f $$log; fi
 	$(call PNR_CMD,$(UNIT),$(call unit_netlist,$(UNIT)),$(call block_dir,$(UNIT)))
 
 # -----------------------------------------------------------------------------

@@ -76,7 +76,7 @@ def port_names(argument):
     return [word.strip("{}") for word in words.split()]
 
 
-def hold_budget(source_sdc):
+def hold_budget(figures):
     """Hold slack that a wire from an input port to an output port is given.
 
     It is the minimum input delay plus the minimum output delay less the clock
@@ -84,7 +84,6 @@ def hold_budget(source_sdc):
     leave unchecked where one drives the other, because each block times its
     side against the other's figure.
     """
-    figures = source_figures(source_sdc)
     if figures is None:
         return None
     return figures["input_delay_min"] + figures["output_delay_min"] - figures["uncertainty"]
@@ -112,7 +111,7 @@ def check_exceptions(check, source_sdc, final_sdc_text):
     return len(found)
 
 
-def check_hold_through(check, label, corner, worst, source_sdc):
+def check_hold_through(check, label, corner, worst, figures):
     """Hold of the paths through a block without registers.
 
     Every path of such a block runs from an input to an output, so its hold
@@ -120,7 +119,7 @@ def check_hold_through(check, label, corner, worst, source_sdc):
     cannot fail. The blocks on either side leave the budget unchecked between
     them, so the delay through this block must cover it.
     """
-    budget = hold_budget(source_sdc)
+    budget = hold_budget(figures)
     name = f"{label} hold through the block at {corner}"
     if budget is None:
         check.result(name, False, "no minimum port delays or clock uncertainty in the constraints")
@@ -201,7 +200,7 @@ def same(value, figure):
         return False
 
 
-def check_constraints(check, label, commands, ports, registers, source_sdc):
+def check_constraints(check, label, commands, ports, registers, figures):
     """The layout's final constraints against the requirement and the source.
 
     The clock must be clk on port clk at the clock of the requirements, every
@@ -210,7 +209,6 @@ def check_constraints(check, label, commands, ports, registers, source_sdc):
     be propagated where there is a tree, and no other kind of constraint may
     appear but the exceptions, which are judged on their own.
     """
-    figures = source_figures(source_sdc)
     if figures is None:
         check.result(f"{label} constraints", False,
                      "no port delay or clock uncertainty figures in the source constraints")
@@ -313,7 +311,7 @@ def check_units(check, netlist, top, glue, blocks):
                      "" if glue in blocks else f"no {glue}"])))
 
 
-def check_layout(check, folder, block, source_sdc, source_exceptions):
+def check_layout(check, folder, block, figures, source_exceptions):
     label = block
     reports = os.path.join(folder, "reports", "asap7", block, "base")
     results = os.path.join(folder, "results", "asap7", block, "base")
@@ -366,7 +364,7 @@ def check_layout(check, folder, block, source_sdc, source_exceptions):
                          math.isfinite(worst) and math.isfinite(total) and worst >= 0 and total >= 0,
                          f"worst slack {worst:.2f} ps, total negative slack {total:.2f} ps")
             if kind == "hold" and not registers:
-                check_hold_through(check, label, corner, worst, source_sdc)
+                check_hold_through(check, label, corner, worst, figures)
 
     # Endpoints that fail at any corner, as the timer counts them
     match = re.search(r"^violations setup (\d+) hold (\d+)$", text, re.M)
@@ -423,7 +421,7 @@ def check_layout(check, folder, block, source_sdc, source_exceptions):
     # Clock, uncertainty and port delays as the source constraints give them
     ports = re.findall(r"^port (input|output|inout) (\S+)$", text, re.M)
     commands = sdc_commands(read_text(files["sdc"]))
-    check_constraints(check, label, commands, ports, registers, source_sdc)
+    check_constraints(check, label, commands, ports, registers, figures)
 
     # No exception beyond those of the source constraints
     final = sum(1 for command, _ in commands if command.split()[0] in EXCEPTIONS)
@@ -447,6 +445,8 @@ def main():
         check.result("constraints", False, f"missing {args.sdc}")
         return 1
     source_exceptions = check_exceptions(check, args.sdc, None)
+    # Read once, and judged in each layout that uses them
+    figures = source_figures(args.sdc)
     if args.netlist:
         check_units(check, args.netlist, args.top, args.glue,
                     [layout.split(":")[1] for layout in args.layouts if layout.count(":") == 2])
@@ -456,7 +456,7 @@ def main():
             sys.exit(f"expected FOLDER:BLOCK:NETLIST, got {layout}")
         folder, block, netlist = fields
         check_inputs(check, block, folder, netlist, args.settings)
-        check_layout(check, folder, block, args.sdc, source_exceptions)
+        check_layout(check, folder, block, figures, source_exceptions)
 
     print(f"{'PASS' if check.failures == 0 else 'FAIL'}  layout sign-off: "
           f"{check.failures} failing checks")
